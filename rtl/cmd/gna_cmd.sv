@@ -1,0 +1,555 @@
+// Command unit: registers, descriptor ring and job sequencing
+
+module gna_cmd
+  import gna_pkg::*;
+  import gna_cmd_regs_pkg::*;
+(
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   test_mode_i,
+    input  logic                   psel_i,
+    input  logic                   penable_i,
+    input  logic                   pwrite_i,
+    input  logic            [11:0] paddr_i,
+    input  logic            [31:0] pwdata_i,
+    input  logic            [ 3:0] pstrb_i,
+    input  logic            [ 2:0] pprot_i,
+    output logic                   pready_o,
+    output logic            [31:0] prdata_o,
+    output logic                   pslverr_o,
+    output logic                   irq_o,
+           gna_ctrl_if.cmd         ctrl,
+           gna_rd_if.client        desc_rd,
+           gna_wr_if.client        status_wr,
+           gna_bias_if.src         bias
+);
+
+  localparam int unsigned MinPassCycles = 4;
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_FETCH,
+    ST_FETCH_WAIT,
+    ST_CHECK,
+    ST_DECIDE,
+    ST_BIAS,
+    ST_BIAS_WAIT,
+    ST_START,
+    ST_RUN,
+    ST_DRAIN,
+    ST_STATUS_REQ,
+    ST_STATUS_DATA,
+    ST_STATUS_WAIT,
+    ST_FINISH
+  } state_e;
+
+  state_e state_q;
+
+  // Host-visible registers
+  logic enable_q;
+  logic [1:0] irq_status_q;
+  logic [1:0] irq_enable_q;
+  logic [AddrWidth-1:8] ring_base_q;
+  logic [15:0] ring_size_q;
+  logic [15:0] head_q;
+  logic [15:0] tail_q;
+  logic err_valid_q;
+  err_code_e err_code_q;
+  client_e err_client_q;
+  addr_t err_addr_q;
+  logic [15:0] err_index_q;
+  logic [31:0] share_q;
+  logic [31:0] quota_q;
+
+  // Job state
+  logic [DescKeptBeats-1:0][BeatWidth-1:0] desc_q;
+  logic [DescBeats-1:0] beats_seen_q;
+  addr_t desc_addr_q;
+  pass_cfg_t cfg_q;
+  logic stop_q;
+  logic fetch_failed_q;
+  logic [2:0] run_count_q;
+  logic [6:0] bias_issued_q;
+  logic [6:0] bias_received_q;
+  logic [31:0] job_tiles_q;
+  logic [31:0] job_agg_q;
+  logic [31:0] job_comb_q;
+
+  // APB access decode
+  logic apb_access;
+  logic apb_write;
+  logic write_ctrl;
+  logic abort_req;
+  logic clear_error;
+  logic clear_counters;
+  logic busy;
+
+  assign busy = (state_q != ST_IDLE);
+  assign apb_access = psel_i && penable_i && rst_ni;
+  assign apb_write = apb_access && pwrite_i;
+  assign write_ctrl = apb_write && (paddr_i == RegCtrl);
+  assign abort_req = write_ctrl && pwdata_i[1];
+  assign clear_error = write_ctrl && pwdata_i[2] && !busy;
+  assign clear_counters = write_ctrl && pwdata_i[3];
+  assign pready_o = rst_ni;
+
+  // Engine activity
+  logic agg_busy;
+  logic comb_busy;
+  logic all_idle;
+
+  assign agg_busy = !(ctrl.edge_idle && ctrl.sched_idle && ctrl.gather_idle && ctrl.simd_idle);
+  assign comb_busy = !ctrl.comb_idle;
+  assign all_idle = !agg_busy && ctrl.abc_idle && ctrl.comb_idle && ctrl.mem_rd_idle
+      && ctrl.mem_wr_idle;
+
+  // Descriptor decode
+  logic desc_invalid;
+  logic combine_first;
+  addr_t bias_addr;
+  logic [6:0] bias_beats;
+  pass_cfg_t main_cfg;
+  pass_cfg_t transform_cfg;
+  pass_cfg_t aggregate_cfg;
+
+  gna_cmd_decode u_decode (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .desc_i         (desc_q),
+      .check_i        (state_q == ST_CHECK),
+      .invalid_o      (desc_invalid),
+      .combine_first_o(combine_first),
+      .bias_addr_o    (bias_addr),
+      .bias_beats_o   (bias_beats),
+      .main_cfg_o     (main_cfg),
+      .transform_cfg_o(transform_cfg),
+      .aggregate_cfg_o(aggregate_cfg)
+  );
+
+  // Job errors
+  logic abortable;
+  logic fetching;
+  logic fetch_error;
+  logic job_error;
+  logic invalid_now;
+
+  assign abortable = (state_q inside {ST_FETCH, ST_FETCH_WAIT, ST_CHECK, ST_DECIDE, ST_BIAS,
+                                      ST_BIAS_WAIT, ST_START, ST_RUN});
+  assign fetching = (state_q inside {ST_FETCH, ST_FETCH_WAIT});
+  assign fetch_error = fetching && ((desc_rd.rsp_valid && desc_rd.rsp_err)
+      || (ctrl.mem_err_valid && ctrl.mem_err_client == CLIENT_DESC));
+  assign job_error = abortable
+      && (ctrl.mem_err_valid || ctrl.edge_err_valid || abort_req || fetch_error);
+  assign invalid_now = (state_q == ST_DECIDE) && desc_invalid;
+
+  // Bias beats for the aggregate pass
+  logic [6:0] bias_remaining;
+  logic [ReqBeatsWidth-1:0] bias_req_beats_m1;
+
+  assign bias_remaining = bias_beats - bias_issued_q;
+  assign bias_req_beats_m1 = (bias_remaining > 7'd16) ? 4'd15 : bias_remaining[3:0] - 4'd1;
+
+  // Descriptor and bias reads
+  always_comb begin
+    desc_rd.req_valid = 1'b0;
+    desc_rd.req_addr = desc_addr_q;
+    desc_rd.req_beats_m1 = ReqBeatsWidth'(DescBeats - 1);
+    desc_rd.req_tag = '0;
+    if (state_q == ST_FETCH) begin
+      desc_rd.req_valid = 1'b1;
+    end else if (state_q == ST_BIAS) begin
+      desc_rd.req_valid = 1'b1;
+      desc_rd.req_addr = bias_addr + AddrWidth'({bias_issued_q, 6'd0});
+      desc_rd.req_beats_m1 = bias_req_beats_m1;
+      desc_rd.req_tag = ReadTagWidth'(bias_issued_q);
+    end
+  end
+
+  assign bias.valid = desc_rd.rsp_valid && !desc_rd.rsp_err
+      && (state_q inside {ST_BIAS, ST_BIAS_WAIT});
+  assign bias.index = desc_rd.rsp_tag[5:0] + 6'(desc_rd.rsp_beat);
+  assign bias.data = desc_rd.rsp_data;
+
+  // Status record
+  beat_t status_beat;
+
+  always_comb begin
+    status_beat = '0;
+    status_beat[256+:32] = {1'b1, 20'd0, err_client_q, 4'd0, err_code_q};
+    status_beat[288+:32] = job_tiles_q;
+    status_beat[320+:32] = err_addr_q[31:0];
+    status_beat[352+:32] = {24'd0, err_addr_q[AddrWidth-1:32]};
+    status_beat[384+:32] = job_agg_q;
+    status_beat[416+:32] = job_comb_q;
+    if (!err_valid_q) begin
+      status_beat[256+:32] = 32'h8000_0000;
+      status_beat[320+:64] = '0;
+    end
+  end
+
+  assign status_wr.req_valid = (state_q == ST_STATUS_REQ);
+  assign status_wr.req_addr = desc_addr_q + AddrWidth'(StatusBeat * BeatBytes);
+  assign status_wr.req_beats_m1 = '0;
+  assign status_wr.data_valid = (state_q == ST_STATUS_DATA);
+  assign status_wr.data = status_beat;
+  assign status_wr.strb = {{32{1'b1}}, {32{1'b0}}};
+  assign status_wr.data_last = 1'b1;
+
+  // Sequencer
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      state_q <= ST_IDLE;
+      beats_seen_q <= '0;
+      desc_addr_q <= '0;
+      cfg_q <= '0;
+      stop_q <= 1'b0;
+      fetch_failed_q <= 1'b0;
+      run_count_q <= '0;
+      bias_issued_q <= '0;
+      bias_received_q <= '0;
+      head_q <= '0;
+    end else begin
+      unique case (state_q)
+        ST_IDLE: begin
+          if (enable_q && !err_valid_q && (ring_size_q != '0) && (head_q != tail_q)) begin
+            desc_addr_q <= {ring_base_q, 8'd0} + AddrWidth'({head_q, 8'd0});
+            beats_seen_q <= '0;
+            fetch_failed_q <= 1'b0;
+            state_q <= ST_FETCH;
+          end
+        end
+
+        ST_FETCH: begin
+          if (desc_rd.req_ready) begin
+            state_q <= ST_FETCH_WAIT;
+          end
+        end
+
+        ST_FETCH_WAIT: begin
+          if (desc_rd.rsp_valid) begin
+            beats_seen_q[desc_rd.rsp_beat[1:0]] <= 1'b1;
+          end
+          if (&beats_seen_q) begin
+            state_q <= ST_CHECK;
+          end
+        end
+
+        ST_CHECK: begin
+          state_q <= ST_DECIDE;
+        end
+
+        ST_DECIDE: begin
+          if (desc_invalid) begin
+            state_q <= ST_STATUS_REQ;
+          end else if (combine_first) begin
+            cfg_q   <= transform_cfg;
+            state_q <= ST_START;
+          end else begin
+            cfg_q   <= main_cfg;
+            state_q <= ST_START;
+          end
+        end
+
+        ST_BIAS: begin
+          if (desc_rd.req_ready) begin
+            bias_issued_q <= bias_issued_q + 7'(bias_req_beats_m1) + 7'd1;
+            if (bias_remaining <= 7'd16) begin
+              state_q <= ST_BIAS_WAIT;
+            end
+          end
+        end
+
+        ST_BIAS_WAIT: begin
+          if (bias_received_q == bias_beats) begin
+            state_q <= ST_START;
+          end
+        end
+
+        ST_START: begin
+          run_count_q <= '0;
+          state_q <= ST_RUN;
+        end
+
+        ST_RUN: begin
+          if (run_count_q != 3'(MinPassCycles)) begin
+            run_count_q <= run_count_q + 3'd1;
+          end else if (all_idle) begin
+            if (cfg_q.pass == PASS_TRANSFORM) begin
+              cfg_q <= aggregate_cfg;
+              bias_issued_q <= '0;
+              bias_received_q <= '0;
+              state_q <= ST_BIAS;
+            end else begin
+              state_q <= ST_STATUS_REQ;
+            end
+          end
+        end
+
+        ST_DRAIN: begin
+          if (all_idle) begin
+            state_q <= fetch_failed_q ? ST_FINISH : ST_STATUS_REQ;
+          end
+        end
+
+        ST_STATUS_REQ: begin
+          if (status_wr.req_ready) begin
+            state_q <= ST_STATUS_DATA;
+          end
+        end
+
+        ST_STATUS_DATA: begin
+          if (status_wr.data_ready) begin
+            state_q <= ST_STATUS_WAIT;
+          end
+        end
+
+        ST_STATUS_WAIT: begin
+          if (status_wr.rsp_valid) begin
+            state_q <= ST_FINISH;
+          end
+        end
+
+        ST_FINISH: begin
+          head_q  <= (head_q == ring_size_q - 16'd1) ? '0 : head_q + 16'd1;
+          stop_q  <= 1'b0;
+          state_q <= ST_IDLE;
+        end
+
+        default: state_q <= ST_IDLE;
+      endcase
+
+      // Count bias beats as they stream to the cores
+      if (bias.valid) begin
+        bias_received_q <= bias_received_q + 7'd1;
+      end
+
+      // Stop the job at its first error
+      if (job_error) begin
+        stop_q <= 1'b1;
+        fetch_failed_q <= fetch_error;
+        state_q <= ST_DRAIN;
+      end
+    end
+  end
+
+  // Descriptor beats
+  always_ff @(posedge clk_i) begin
+    for (int unsigned beat = 0; beat < DescKeptBeats; beat++) begin
+      if ((state_q == ST_FETCH_WAIT) && desc_rd.rsp_valid && !desc_rd.rsp_err
+          && (desc_rd.rsp_beat == BeatIndexWidth'(beat))) begin
+        desc_q[beat] <= desc_rd.rsp_data;
+      end
+    end
+  end
+
+  // Per-job figures for the status record
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      job_tiles_q <= '0;
+      job_agg_q   <= '0;
+      job_comb_q  <= '0;
+    end else if (state_q == ST_IDLE) begin
+      job_tiles_q <= '0;
+      job_agg_q   <= '0;
+      job_comb_q  <= '0;
+    end else begin
+      if (ctrl.comb_tile_done) begin
+        job_tiles_q <= job_tiles_q + 32'd1;
+      end
+      if (agg_busy) begin
+        job_agg_q <= job_agg_q + 32'd1;
+      end
+      if (comb_busy) begin
+        job_comb_q <= job_comb_q + 32'd1;
+      end
+    end
+  end
+
+  // First error of a job, kept until cleared
+  logic status_failed;
+
+  assign status_failed = (state_q == ST_STATUS_WAIT) && status_wr.rsp_valid && status_wr.rsp_err;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_error) begin
+      err_valid_q  <= 1'b0;
+      err_code_q   <= ERR_NONE;
+      err_client_q <= CLIENT_DESC;
+      err_addr_q   <= '0;
+      err_index_q  <= '0;
+    end else if (!err_valid_q && busy) begin
+      if (ctrl.mem_err_valid && (abortable || state_q inside {ST_STATUS_DATA, ST_STATUS_WAIT})) begin
+        err_valid_q  <= 1'b1;
+        err_code_q   <= ctrl.mem_err_code;
+        err_client_q <= ctrl.mem_err_client;
+        err_addr_q   <= ctrl.mem_err_addr;
+        err_index_q  <= head_q;
+      end else if (status_failed) begin
+        err_valid_q  <= 1'b1;
+        err_code_q   <= ERR_WR_SLVERR;
+        err_client_q <= CLIENT_STATUS;
+        err_addr_q   <= status_wr.req_addr;
+        err_index_q  <= head_q;
+      end else if (abortable && ctrl.edge_err_valid) begin
+        err_valid_q  <= 1'b1;
+        err_code_q   <= ctrl.edge_err_code;
+        err_client_q <= CLIENT_EDGE;
+        err_addr_q   <= ctrl.edge_err_addr;
+        err_index_q  <= head_q;
+      end else if (abortable && abort_req) begin
+        err_valid_q  <= 1'b1;
+        err_code_q   <= ERR_ABORT;
+        err_client_q <= CLIENT_HOST;
+        err_addr_q   <= desc_addr_q;
+        err_index_q  <= head_q;
+      end else if (invalid_now) begin
+        err_valid_q  <= 1'b1;
+        err_code_q   <= ERR_DESCRIPTOR;
+        err_client_q <= CLIENT_CMD;
+        err_addr_q   <= desc_addr_q;
+        err_index_q  <= head_q;
+      end
+    end
+  end
+
+  // Host registers
+  logic job_done;
+
+  assign job_done = (state_q == ST_FINISH);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+      ring_base_q <= '0;
+      ring_size_q <= '0;
+      tail_q <= '0;
+      share_q <= ArbShareReset;
+      quota_q <= RdQuotaReset;
+    end else begin
+      if (apb_write) begin
+        unique case (paddr_i)
+          RegCtrl: enable_q <= pwdata_i[0];
+          RegIrqEnable: irq_enable_q <= pwdata_i[1:0];
+          RegRingBaseLo: if (!busy) ring_base_q[31:8] <= pwdata_i[31:8];
+          RegRingBaseHi: if (!busy) ring_base_q[AddrWidth-1:32] <= pwdata_i[AddrWidth-33:0];
+          RegRingSize: if (!busy) ring_size_q <= pwdata_i[15:0];
+          RegRingTail: tail_q <= pwdata_i[15:0];
+          RegArbShare: share_q <= pwdata_i;
+          RegRdQuota: quota_q <= pwdata_i;
+          default: ;
+        endcase
+      end
+
+      // Interrupt causes, cleared by writing one
+      if (apb_write && (paddr_i == RegIrqStatus)) begin
+        irq_status_q <= irq_status_q & ~pwdata_i[1:0];
+      end
+      if (job_done) begin
+        if (err_valid_q) begin
+          irq_status_q[1] <= 1'b1;
+        end else begin
+          irq_status_q[0] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign irq_o = rst_ni && |(irq_status_q & irq_enable_q);
+
+  // Performance counters
+  logic [NumCounters-1:0][31:0] counters;
+
+  gna_cmd_counters u_counters (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_counters),
+      .agg_busy_i    (agg_busy),
+      .comb_busy_i   (comb_busy),
+      .lanes_active_i(ctrl.perf_lanes_active),
+      .rd_beat_i     (ctrl.perf_rd_beat),
+      .rd_client_i   (ctrl.perf_rd_client),
+      .wr_beat_i     (ctrl.perf_wr_beat),
+      .array_en_i    (ctrl.perf_array_en),
+      .mac_i         (ctrl.perf_mac),
+      .win_hit_i     (ctrl.perf_win_hit),
+      .win_miss_i    (ctrl.perf_win_miss),
+      .job_done_i    (job_done),
+      .tile_done_i   (ctrl.comb_tile_done),
+      .count_o       (counters)
+  );
+
+  // Register reads
+  logic [31:0] read_data;
+  logic read_mapped;
+  logic [1:0] pass_field;
+  logic [11:0] counter_offset;
+
+  assign counter_offset = paddr_i - RegCounterBase;
+
+  always_comb begin
+    pass_field = 2'd0;
+    if (state_q inside {ST_BIAS, ST_BIAS_WAIT, ST_START, ST_RUN}) begin
+      pass_field = 2'(cfg_q.pass) + 2'd1;
+    end
+  end
+
+  always_comb begin
+    read_data   = '0;
+    read_mapped = 1'b1;
+    unique case (paddr_i)
+      RegId: read_data = BlockId;
+      RegCtrl: read_data = {31'd0, enable_q};
+      RegStatus: read_data = {26'd0, pass_field, 1'b0, (head_q == tail_q), err_valid_q, busy};
+      RegIrqStatus: read_data = {30'd0, irq_status_q};
+      RegIrqEnable: read_data = {30'd0, irq_enable_q};
+      RegRingBaseLo: read_data = {ring_base_q[31:8], 8'd0};
+      RegRingBaseHi: read_data = {24'd0, ring_base_q[AddrWidth-1:32]};
+      RegRingSize: read_data = {16'd0, ring_size_q};
+      RegRingHead: read_data = {16'd0, head_q};
+      RegRingTail: read_data = {16'd0, tail_q};
+      RegErrCode: read_data = {21'd0, err_client_q, 4'd0, err_code_q};
+      RegErrAddrLo: read_data = err_addr_q[31:0];
+      RegErrAddrHi: read_data = {24'd0, err_addr_q[AddrWidth-1:32]};
+      RegErrIndex: read_data = {16'd0, err_index_q};
+      RegArbShare: read_data = share_q;
+      RegRdQuota: read_data = quota_q;
+      default: begin
+        if ((paddr_i >= RegCounterBase) && (counter_offset < 12'(4 * NumCounters))
+            && (paddr_i[1:0] == 2'd0)) begin
+          read_data = counters[counter_offset[5:2]];
+        end else begin
+          read_mapped = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  assign prdata_o  = (apb_access && !pwrite_i) ? read_data : '0;
+  assign pslverr_o = apb_access && !read_mapped;
+
+  // Control broadcast
+  function automatic logic [6:0] clamp_quota(input logic [6:0] quota);
+    if (quota == '0) begin
+      return 7'd1;
+    end
+    return (quota > 7'd64) ? 7'd64 : quota;
+  endfunction
+
+  assign ctrl.cfg = cfg_q;
+  assign ctrl.pass_start = (state_q == ST_START);
+  assign ctrl.stop = stop_q;
+  assign ctrl.test_mode = test_mode_i;
+  assign ctrl.mem_cfg.share_edge = share_q[7:0];
+  assign ctrl.mem_cfg.share_gather = share_q[15:8];
+  assign ctrl.mem_cfg.share_weight = share_q[23:16];
+  assign ctrl.mem_cfg.share_write = share_q[31:24];
+  assign ctrl.mem_cfg.quota_edge = clamp_quota(quota_q[6:0]);
+  assign ctrl.mem_cfg.quota_gather = clamp_quota(quota_q[14:8]);
+  assign ctrl.mem_cfg.quota_weight = clamp_quota(quota_q[22:16]);
+
+  logic unused_apb;
+  assign unused_apb = ^{pstrb_i, pprot_i};
+
+endmodule
