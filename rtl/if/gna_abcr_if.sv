@@ -4,19 +4,19 @@ interface gna_abcr_if;
   import gna_pkg::*;
 
   // Full tiles in tile order
-  logic                 tile_valid;
-  logic                 tile_ready;
-  logic                 tile_bank;
-  vertex_t              tile_first;
-  logic [TileWidth-1:0] tile_vertices;
+  logic                      tile_valid;
+  logic                      tile_ready;
+  logic                      tile_bank;
+  vertex_t                   tile_first;
+  logic      [TileWidth-1:0] tile_vertices;
 
   // Reads of the draining bank, data two cycles after the request
-  logic                 rd_valid;
-  abc_addr_t            rd_addr;
-  beat_t                rd_data;
+  logic                      rd_valid;
+  abc_addr_t                 rd_addr;
+  beat_t                     rd_data;
 
   // Last read of the draining bank done
-  logic                 release_valid;
+  logic                      release_valid;
 
   modport abc(
       output tile_valid, tile_bank, tile_first, tile_vertices,

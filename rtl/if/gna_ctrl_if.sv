@@ -4,45 +4,45 @@ interface gna_ctrl_if;
   import gna_pkg::*;
 
   // Pass control from gna_cmd
-  pass_cfg_t cfg;
-  mem_cfg_t  mem_cfg;
-  logic      pass_start;
-  logic      stop;
-  logic      test_mode;
+  pass_cfg_t        cfg;
+  mem_cfg_t         mem_cfg;
+  logic             pass_start;
+  logic             stop;
+  logic             test_mode;
 
   // Idle reports
-  logic      edge_idle;
-  logic      sched_idle;
-  logic      gather_idle;
-  logic      simd_idle;
-  logic      abc_idle;
-  logic      comb_idle;
-  logic      mem_rd_idle;
-  logic      mem_wr_idle;
+  logic             edge_idle;
+  logic             sched_idle;
+  logic             gather_idle;
+  logic             simd_idle;
+  logic             abc_idle;
+  logic             comb_idle;
+  logic             mem_rd_idle;
+  logic             mem_wr_idle;
 
   // Data errors found by gna_edge
-  logic      edge_err_valid;
-  err_code_e edge_err_code;
-  addr_t     edge_err_addr;
+  logic             edge_err_valid;
+  err_code_e        edge_err_code;
+  addr_t            edge_err_addr;
 
   // AXI error responses captured by gna_mem
-  logic      mem_err_valid;
-  err_code_e mem_err_code;
-  client_e   mem_err_client;
-  addr_t     mem_err_addr;
+  logic             mem_err_valid;
+  err_code_e        mem_err_code;
+  client_e          mem_err_client;
+  addr_t            mem_err_addr;
 
   // Tiles whose every output beat was accepted by gna_mem
-  logic      comb_tile_done;
+  logic             comb_tile_done;
 
   // Performance events
-  logic [8:0]  perf_lanes_active;
-  logic        perf_rd_beat;
-  rd_client_e  perf_rd_client;
-  logic        perf_wr_beat;
-  logic        perf_array_en;
-  logic        perf_mac;
-  logic        perf_win_hit;
-  logic        perf_win_miss;
+  logic       [8:0] perf_lanes_active;
+  logic             perf_rd_beat;
+  rd_client_e       perf_rd_client;
+  logic             perf_wr_beat;
+  logic             perf_array_en;
+  logic             perf_mac;
+  logic             perf_win_hit;
+  logic             perf_win_miss;
 
   modport cmd(
       output cfg, mem_cfg, pass_start, stop, test_mode,

@@ -4,18 +4,18 @@ interface gna_rd_if;
   import gna_pkg::*;
 
   // Request: beats_m1 + 1 consecutive 64-byte beats from a 64-byte aligned address
-  logic                      req_valid;
-  logic                      req_ready;
-  addr_t                     req_addr;
-  logic [ReqBeatsWidth-1:0]  req_beats_m1;
-  read_tag_t                 req_tag;
+  logic                           req_valid;
+  logic                           req_ready;
+  addr_t                          req_addr;
+  logic      [ ReqBeatsWidth-1:0] req_beats_m1;
+  read_tag_t                      req_tag;
 
   // Response beats, in any order, never back-pressured
-  logic                      rsp_valid;
-  beat_t                     rsp_data;
-  read_tag_t                 rsp_tag;
-  logic [BeatIndexWidth-1:0] rsp_beat;
-  logic                      rsp_err;
+  logic                           rsp_valid;
+  beat_t                          rsp_data;
+  read_tag_t                      rsp_tag;
+  logic      [BeatIndexWidth-1:0] rsp_beat;
+  logic                           rsp_err;
 
   modport client(
       output req_valid, req_addr, req_beats_m1, req_tag,

@@ -10,10 +10,10 @@ module gna_fifo #(
     input  logic                  rst_ni,
     input  logic                  flush_i,
     input  logic                  push_i,
-    input  logic [Width-1:0]      wdata_i,
+    input  logic [     Width-1:0] wdata_i,
     output logic                  full_o,
     input  logic                  pop_i,
-    output logic [Width-1:0]      rdata_o,
+    output logic [     Width-1:0] rdata_o,
     output logic                  empty_o,
     output logic [CountWidth-1:0] count_o
 );
@@ -37,8 +37,8 @@ module gna_fifo #(
   // Pointers and occupancy
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin
-      wptr_q <= '0;
-      rptr_q <= '0;
+      wptr_q  <= '0;
+      rptr_q  <= '0;
       count_q <= '0;
     end else begin
       if (push) begin

@@ -9,8 +9,8 @@ module gna_ram_1rw #(
     input  logic                 en_i,
     input  logic                 we_i,
     input  logic [AddrWidth-1:0] addr_i,
-    input  logic [Width-1:0]     wdata_i,
-    output logic [Width-1:0]     rdata_o
+    input  logic [    Width-1:0] wdata_i,
+    output logic [    Width-1:0] rdata_o
 );
 
   // Behavioral array; synthesis maps large instances to memory macros

@@ -1,0 +1,213 @@
+// Andalusite-GNN top level
+
+module gna_top
+  import gna_pkg::*;
+(
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic test_mode_i,
+    output logic irq_o,
+
+    // APB4 completer
+    input  logic        psel_i,
+    input  logic        penable_i,
+    input  logic        pwrite_i,
+    input  logic [11:0] paddr_i,
+    input  logic [31:0] pwdata_i,
+    input  logic [ 3:0] pstrb_i,
+    input  logic [ 2:0] pprot_i,
+    output logic        pready_o,
+    output logic [31:0] prdata_o,
+    output logic        pslverr_o,
+
+    // AXI4 read address
+    output logic [ 5:0] m_axi_arid_o,
+    output logic [39:0] m_axi_araddr_o,
+    output logic [ 7:0] m_axi_arlen_o,
+    output logic [ 2:0] m_axi_arsize_o,
+    output logic [ 1:0] m_axi_arburst_o,
+    output logic [ 3:0] m_axi_arcache_o,
+    output logic [ 2:0] m_axi_arprot_o,
+    output logic        m_axi_arvalid_o,
+    input  logic        m_axi_arready_i,
+
+    // AXI4 read data
+    input  logic [  5:0] m_axi_rid_i,
+    input  logic [511:0] m_axi_rdata_i,
+    input  logic [  1:0] m_axi_rresp_i,
+    input  logic         m_axi_rlast_i,
+    input  logic         m_axi_rvalid_i,
+    output logic         m_axi_rready_o,
+
+    // AXI4 write address
+    output logic [ 5:0] m_axi_awid_o,
+    output logic [39:0] m_axi_awaddr_o,
+    output logic [ 7:0] m_axi_awlen_o,
+    output logic [ 2:0] m_axi_awsize_o,
+    output logic [ 1:0] m_axi_awburst_o,
+    output logic [ 3:0] m_axi_awcache_o,
+    output logic [ 2:0] m_axi_awprot_o,
+    output logic        m_axi_awvalid_o,
+    input  logic        m_axi_awready_i,
+
+    // AXI4 write data
+    output logic [511:0] m_axi_wdata_o,
+    output logic [ 63:0] m_axi_wstrb_o,
+    output logic         m_axi_wlast_o,
+    output logic         m_axi_wvalid_o,
+    input  logic         m_axi_wready_i,
+
+    // AXI4 write response
+    input  logic [5:0] m_axi_bid_i,
+    input  logic [1:0] m_axi_bresp_i,
+    input  logic       m_axi_bvalid_i,
+    output logic       m_axi_bready_o
+);
+
+  logic rst_n;
+
+  gna_ctrl_if ctrl ();
+  gna_rd_if desc_rd ();
+  gna_rd_if edge_rd ();
+  gna_rd_if gather_rd ();
+  gna_rd_if weight_rd ();
+  gna_wr_if status_wr ();
+  gna_wr_if back_wr ();
+  gna_bias_if bias ();
+  gna_rec_if rec ();
+  gna_greq_if greq ();
+  gna_beat_if beat ();
+  gna_work_if work ();
+  gna_tile_if tile ();
+  gna_abcw_if abc_wr ();
+  gna_abcr_if abc_rd ();
+
+  // Reset synchronizer
+  gna_reset_sync u_reset_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  gna_cmd u_cmd (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .test_mode_i(test_mode_i),
+      .psel_i     (psel_i),
+      .penable_i  (penable_i),
+      .pwrite_i   (pwrite_i),
+      .paddr_i    (paddr_i),
+      .pwdata_i   (pwdata_i),
+      .pstrb_i    (pstrb_i),
+      .pprot_i    (pprot_i),
+      .pready_o   (pready_o),
+      .prdata_o   (prdata_o),
+      .pslverr_o  (pslverr_o),
+      .irq_o      (irq_o),
+      .ctrl       (ctrl.cmd),
+      .desc_rd    (desc_rd.client),
+      .status_wr  (status_wr.client),
+      .bias       (bias.src)
+  );
+
+  gna_mem u_mem (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .ctrl           (ctrl.mem),
+      .desc_rd        (desc_rd.mem),
+      .edge_rd        (edge_rd.mem),
+      .gather_rd      (gather_rd.mem),
+      .weight_rd      (weight_rd.mem),
+      .status_wr      (status_wr.mem),
+      .back_wr        (back_wr.mem),
+      .m_axi_arid_o   (m_axi_arid_o),
+      .m_axi_araddr_o (m_axi_araddr_o),
+      .m_axi_arlen_o  (m_axi_arlen_o),
+      .m_axi_arsize_o (m_axi_arsize_o),
+      .m_axi_arburst_o(m_axi_arburst_o),
+      .m_axi_arcache_o(m_axi_arcache_o),
+      .m_axi_arprot_o (m_axi_arprot_o),
+      .m_axi_arvalid_o(m_axi_arvalid_o),
+      .m_axi_arready_i(m_axi_arready_i),
+      .m_axi_rid_i    (m_axi_rid_i),
+      .m_axi_rdata_i  (m_axi_rdata_i),
+      .m_axi_rresp_i  (m_axi_rresp_i),
+      .m_axi_rlast_i  (m_axi_rlast_i),
+      .m_axi_rvalid_i (m_axi_rvalid_i),
+      .m_axi_rready_o (m_axi_rready_o),
+      .m_axi_awid_o   (m_axi_awid_o),
+      .m_axi_awaddr_o (m_axi_awaddr_o),
+      .m_axi_awlen_o  (m_axi_awlen_o),
+      .m_axi_awsize_o (m_axi_awsize_o),
+      .m_axi_awburst_o(m_axi_awburst_o),
+      .m_axi_awcache_o(m_axi_awcache_o),
+      .m_axi_awprot_o (m_axi_awprot_o),
+      .m_axi_awvalid_o(m_axi_awvalid_o),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_wdata_o  (m_axi_wdata_o),
+      .m_axi_wstrb_o  (m_axi_wstrb_o),
+      .m_axi_wlast_o  (m_axi_wlast_o),
+      .m_axi_wvalid_o (m_axi_wvalid_o),
+      .m_axi_wready_i (m_axi_wready_i),
+      .m_axi_bid_i    (m_axi_bid_i),
+      .m_axi_bresp_i  (m_axi_bresp_i),
+      .m_axi_bvalid_i (m_axi_bvalid_i),
+      .m_axi_bready_o (m_axi_bready_o)
+  );
+
+  gna_edge u_edge (
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .ctrl  (ctrl.edge_unit),
+      .mem_rd(edge_rd.client),
+      .rec   (rec.src)
+  );
+
+  gna_sched u_sched (
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .ctrl  (ctrl.sched),
+      .rec   (rec.dst),
+      .greq  (greq.src),
+      .work  (work.sched),
+      .tile  (tile.sched)
+  );
+
+  gna_gather u_gather (
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .ctrl  (ctrl.gather),
+      .greq  (greq.dst),
+      .mem_rd(gather_rd.client),
+      .beat  (beat.src)
+  );
+
+  gna_simd u_simd (
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .ctrl  (ctrl.simd),
+      .work  (work.simd),
+      .beat  (beat.dst),
+      .abc_wr(abc_wr.simd),
+      .bias  (bias.dst)
+  );
+
+  gna_abc u_abc (
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .ctrl  (ctrl.abc),
+      .tile  (tile.abc),
+      .wr    (abc_wr.abc),
+      .rd    (abc_rd.abc)
+  );
+
+  gna_comb u_comb (
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .ctrl  (ctrl.comb),
+      .abc   (abc_rd.comb),
+      .mem_rd(weight_rd.client),
+      .mem_wr(back_wr.client)
+  );
+
+endmodule
