@@ -159,7 +159,7 @@ high. A write to a read-only register is ignored without an error.
    * - 0x008
      - STATUS
      - RO
-     - 0
+     - 0x4
      - [0] BUSY: a descriptor is being fetched, run or completed. [1] ERROR:
        the ring is halted by an error. [2] EMPTY: RING_HEAD equals RING_TAIL.
        [5:4] PASS: 0 none, 1 main, 2 transform, 3 aggregate.
@@ -308,7 +308,10 @@ high. A write to a read-only register is ignored without an error.
      - Tiles whose every output row was written
 
 Counters count from reset or CLEAR_COUNTERS, wrap at 2\ :sup:`32`, and count
-across jobs. The aggregation engine is busy in a cycle when the edge unit, the
+across jobs. The read-byte counters count 64 bytes for every read beat accepted,
+including beats that are discarded after an error. JOBS counts every descriptor
+taken from the ring, including one whose fetch failed. TILES counts the tiles of
+both passes of a combine-first job. The aggregation engine is busy in a cycle when the edge unit, the
 scheduler, the gather unit or the SIMD cores hold work. The combination engine
 is busy in a cycle when it holds a tile.
 
@@ -357,7 +360,7 @@ Error codes and clients
    * - Client
      - Source
    * - 0
-     - descriptor and bias reads of the command unit
+     - descriptor fetch and bias reads of the command unit
    * - 1
      - edge unit (row pointers, indices, edge weights, bitmaps)
    * - 2
@@ -370,6 +373,8 @@ Error codes and clients
      - status record write
    * - 6
      - host
+   * - 7
+     - command unit (invalid descriptor)
 
 Descriptor ring
 ---------------
@@ -381,7 +386,7 @@ To submit jobs you write descriptors at RING_TAIL, RING_TAIL + 1 and so on
 (modulo RING_SIZE), and then write the new tail to RING_TAIL. The ring holds at
 most RING_SIZE - 1 pending descriptors. While CTRL.ENABLE is set, STATUS.ERROR
 is clear and RING_HEAD differs from RING_TAIL, the block fetches the descriptor
-at RING_HEAD, runs it, writes its status record, advances RING_HEAD by one
+at RING_HEAD (as one burst of four beats), runs it, writes its status record, advances RING_HEAD by one
 (wrapping to 0 after RING_SIZE - 1), sets IRQ_STATUS.DONE or IRQ_STATUS.ERROR,
 and then considers the next descriptor.
 
@@ -394,7 +399,9 @@ The rules for requests that meet on the ring are:
   allowed, and the block uses the new values for its next fetch.
 * Clearing CTRL.ENABLE while a job runs lets that job finish, and no further
   descriptor is fetched.
-* ABORT written while no job runs has no effect.
+* ABORT written while no job runs has no effect. ABORT acts from the cycle the
+  descriptor fetch is issued until the job's last pass ends, and is ignored once
+  the status record is being written.
 * The block reads a descriptor exactly once, at its fetch. The status record is
   the last write of a job and is issued after every output write of the job has
   its write response, so when you see the status record or the interrupt, the
@@ -569,7 +576,9 @@ stride. Every array is indexed by the vertex number itself, not by its position
 in an interval, so the output of one job can serve as the input of the next.
 
 A bitmap is a 64-bit little-endian word per vertex at the bitmap base + 8 v.
-Bit b is set when block b of the row may hold a nonzero feature. Bits at and
+On input, bit b is set when block b of the row may hold a nonzero feature. The
+bitmaps the block writes are exact: bit b is set exactly when block b of the
+written row holds a nonzero byte. Bits at and
 above B are ignored on input and written as zero on output. With SKIP_EN set
 the block treats every feature of a block whose bit is clear as zero, without
 reading it. With SKIP_EN clear no bitmap is read.
@@ -708,9 +717,11 @@ A combine-first job (ORDER = 1) runs two passes:
   G[u] = X[u] (with skipped blocks as zero when SKIP_EN is set). It then
   computes T[u][c] = sat8(requant(P, SCALE[c], SHIFT[c])), without bias and
   without ReLU, and writes T to INTER_ADDR and its bitmaps to
-  INTER_BITMAP_ADDR.
+  INTER_BITMAP_ADDR. The intermediate bitmaps are written whether or not SKIP_EN
+  is set.
 * The aggregate pass starts only after every write of the transform pass has its
-  response. It covers the destination interval, aggregates rows of D_OUT
+  response. Before it starts, the command unit reads the D_OUT biases (client
+  0). It covers the destination interval, aggregates rows of D_OUT
   features from INTER_ADDR (with INTER_BITMAP_ADDR when SKIP_EN is set) with the
   descriptor's sampling and aggregation fields and E[c] = BIAS[c], applies
   O = max(G, 0) when RELU_EN is set, and writes O to OUT_ADDR, with bitmaps to
@@ -753,7 +764,10 @@ a host abort stops the running job at once. From that cycle:
   registers, advances RING_HEAD, sets IRQ_STATUS.ERROR and halts the ring.
 
 The error registers keep the first error until CLEAR_ERROR. Later errors of the
-same job, including an abort, are ignored. If the descriptor fetch or the
+same job, including an abort and a failure of its own status write, are ignored
+by the error registers. A read error reports the address of the failing beat.
+Output rows and bitmaps are written as single-beat bursts, so a write error
+reports the address of the failing beat. If the descriptor fetch or the
 status write fails, no status record is written (or rewritten), the error
 registers report it with client 0 or 5, RING_HEAD advances and IRQ_STATUS.ERROR
 is set. An invalid descriptor writes its status record with error 7 and client
