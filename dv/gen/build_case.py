@@ -1,0 +1,733 @@
+#!/usr/bin/env python3
+# Test case builder
+
+import argparse
+import json
+import math
+import os
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+sys.path.insert(0, os.path.join(HERE, "..", "model"))
+
+import gna_model as gm  # noqa: E402
+from features import make_features  # noqa: E402
+from graphs import make_graph  # noqa: E402
+from layout import (Allocator, Script, pack_descriptor, write_expect_image,  # noqa: E402
+                    write_init_image)
+
+REG = {
+    "ID": 0x000, "CTRL": 0x004, "STATUS": 0x008, "IRQ_STATUS": 0x00C, "IRQ_ENABLE": 0x010,
+    "RING_BASE_LO": 0x014, "RING_BASE_HI": 0x018, "RING_SIZE": 0x01C, "RING_HEAD": 0x020,
+    "RING_TAIL": 0x024, "ERR_CODE": 0x028, "ERR_ADDR_LO": 0x02C, "ERR_ADDR_HI": 0x030,
+    "ERR_INDEX": 0x034, "ARB_SHARE": 0x040, "RD_QUOTA": 0x044,
+}
+COUNTERS = [
+    ("AGG_CYCLES", 0x100), ("COMB_CYCLES", 0x104), ("LANE_BUSY", 0x108), ("RD_BUSY", 0x10C),
+    ("RD_BYTES_DESC", 0x110), ("RD_BYTES_EDGE", 0x114), ("RD_BYTES_GATHER", 0x118),
+    ("RD_BYTES_WEIGHT", 0x11C), ("WR_BYTES", 0x120), ("ARRAY_CYCLES", 0x124),
+    ("MAC_CYCLES", 0x128), ("WINDOW_HITS", 0x12C), ("WINDOW_MISSES", 0x130), ("JOBS", 0x134),
+    ("TILES", 0x138),
+]
+RESET_VALUES = {
+    "ID": 0x474E4101, "CTRL": 0, "IRQ_STATUS": 0, "IRQ_ENABLE": 0, "RING_BASE_LO": 0,
+    "RING_BASE_HI": 0, "RING_SIZE": 0, "RING_HEAD": 0, "RING_TAIL": 0, "ERR_CODE": 0,
+    "ERR_ADDR_LO": 0, "ERR_ADDR_HI": 0, "ERR_INDEX": 0, "ARB_SHARE": 0x04020802,
+    "RD_QUOTA": 0x00103010,
+}
+CTRL_ENABLE = 1
+CTRL_ABORT = 2
+CTRL_CLEAR_ERROR = 4
+CTRL_CLEAR_COUNTERS = 8
+AGG_OPS = {"sum": gm.AGG_SUM, "mean": gm.AGG_MEAN, "max": gm.AGG_MAX}
+PASS_CODES = {"main": gm.PASS_MAIN, "transform": gm.PASS_TRANSFORM,
+              "aggregate": gm.PASS_AGGREGATE}
+
+JOB_DEFAULTS = {
+    "order": "aggregate_first", "agg": "sum", "self": False, "self_factor": 128,
+    "edge_weight": False, "skip": False, "relu": False, "concentrated_only": True,
+    "out_bitmap": False, "d_out": 64, "sample_limit": 32, "threshold": 32, "out_pad": 64,
+    "inter_pad": 64, "flags_noise": False, "unused_garbage": False,
+}
+
+
+class CaseError(Exception):
+    pass
+
+
+def number(value):
+    return int(value, 0) if isinstance(value, str) else int(value)
+
+
+def choose_quant(ratio):
+    """Scale and shift with scale / 2^shift close to ratio."""
+    if ratio <= 0:
+        return 1, 0
+    shift = int(math.floor(math.log2(65535 / ratio)))
+    shift = max(0, min(63, shift))
+    scale = int(round(ratio * (1 << shift)))
+    return max(1, min(65535, scale)), shift
+
+
+class Ring:
+    def __init__(self, base, size):
+        self.base = base
+        self.size = size
+        self.head = 0
+        self.tail = 0
+        self.slots = {}
+
+
+class CaseBuilder:
+    def __init__(self, case, outdir):
+        self.case = case
+        self.outdir = outdir
+        self.rng = np.random.default_rng(case.get("seed", 1))
+        self.memory = gm.Memory()
+        layout = case.get("memory", {})
+        self.alloc = Allocator(self.memory, number(layout.get("base", "0x40000000")), self.rng,
+                               near_page=layout.get("near_page", False))
+        self.graphs = {}
+        self.features = {}
+        self.jobs = {}
+        self.script = Script()
+        self.batches = []
+        self.tbcount_labels = []
+        self.expect_files = []
+        self.total_timeout = 0
+        if "random" in case:
+            self.expand_random(case["random"])
+
+    # Random jobs
+
+    def expand_random(self, spec):
+        rng = np.random.default_rng(spec.get("seed", 1))
+        case = self.case
+        case.setdefault("graphs", {})
+        case.setdefault("features", {})
+        case.setdefault("jobs", {})
+        steps = case.setdefault("steps", [])
+        names = []
+        for k in range(spec["jobs"]):
+            vertices = int(rng.integers(spec["vertices"][0], spec["vertices"][1] + 1))
+            degree = int(rng.integers(0, spec.get("max_avg_degree", 10) + 1))
+            graph = "g%d" % k
+            case["graphs"][graph] = {"kind": str(rng.choice(["uniform", "powerlaw"])),
+                                     "vertices": vertices, "avg_degree": max(degree, 1),
+                                     "max_ratio": 16}
+            d_in = int(rng.choice(spec["d_in"]))
+            zero = float(rng.choice(spec.get("zero_blocks", [0.0])))
+            case["features"]["x%d" % k] = {"graph": graph, "d": d_in, "zero_blocks": zero,
+                                           "stride_pad": 64 * int(rng.integers(0, 2))}
+            first = int(rng.integers(0, vertices // 3 + 1))
+            count = int(rng.integers(1, vertices - first + 1))
+            job = {
+                "graph": graph, "features": "x%d" % k,
+                "d_out": int(rng.choice(spec["d_out"])),
+                "order": str(rng.choice(spec.get("orders", ["aggregate_first"]))),
+                "agg": str(rng.choice(spec.get("aggs", ["sum", "mean", "max"]))),
+                "self": bool(rng.integers(0, 2)) and spec.get("self", True),
+                "self_factor": int(rng.integers(0, 256)),
+                "edge_weight": bool(rng.integers(0, 2)) and spec.get("edge_weight", True),
+                "relu": bool(rng.integers(0, 2)) and spec.get("relu", True),
+                "skip": bool(rng.integers(0, 2)) and spec.get("skip", False),
+                "out_bitmap": bool(rng.integers(0, 2)) and spec.get("out_bitmap", False),
+                "concentrated_only": (not spec.get("disperse", False))
+                or bool(rng.integers(0, 2)),
+                "sample_limit": int(rng.choice(spec.get("sample_limits", [1, 2, 4, 8, 16, 32]))),
+                "threshold": int(rng.integers(0, 33)),
+                "dst": [first, count],
+                "seed": int(rng.integers(0, 1 << 32)),
+                "flags_noise": bool(rng.integers(0, 2)),
+                "out_pad": 64 * int(rng.integers(0, 2)),
+                "inter_pad": 64 * int(rng.integers(0, 2)),
+            }
+            case["jobs"]["r%d" % k] = job
+            names.append("r%d" % k)
+        batch_low, batch_high = spec.get("batch", [1, 1])
+        while names:
+            size = int(rng.integers(batch_low, batch_high + 1))
+            steps.append({"op": "submit", "jobs": names[:size]})
+            steps.append({"op": "wait"})
+            names = names[size:]
+
+    # Arrays
+
+    def build_graph(self, name, spec):
+        graph = make_graph(self.rng, spec)
+        vertices = graph.vertices
+        low, high = spec.get("edge_weight_range", [-128, 127])
+        weights = self.rng.integers(low, high + 1, size=max(graph.edges, 1)).astype(np.int8)
+        entry = {"graph": graph, "vertices": vertices, "edge_weights": weights}
+        entry.update(self.place_graph(name, graph.row_ptr, graph.col, weights))
+        self.graphs[name] = entry
+
+    def place_graph(self, name, row_ptr, col, weights):
+        row_ptr_addr = self.alloc.alloc(name + ".row_ptr", 4 * len(row_ptr), align=4)
+        self.memory.load(row_ptr_addr, np.asarray(row_ptr, dtype="<u4").view(np.uint8))
+        col_addr = self.alloc.alloc(name + ".col", 4 * max(len(col), 1), align=4)
+        if len(col):
+            self.memory.load(col_addr, np.asarray(col, dtype="<u4").view(np.uint8))
+        weight_addr = self.alloc.alloc(name + ".edge_weight", max(len(weights), 1), align=1)
+        self.memory.load(weight_addr, np.asarray(weights, dtype=np.int8).view(np.uint8))
+        return {"row_ptr_addr": row_ptr_addr, "col_addr": col_addr,
+                "edge_weight_addr": weight_addr}
+
+    def build_features(self, name, spec):
+        graph = self.graphs[spec["graph"]]
+        vertices = graph["vertices"]
+        d = spec["d"]
+        rows, words = make_features(self.rng, vertices, d, spec)
+        stride = gm.padded(d) + spec.get("stride_pad", 0)
+        addr = self.alloc.alloc(name + ".rows", vertices * stride)
+        block = np.zeros((vertices, stride), dtype=np.uint8)
+        block[:, :d] = rows.view(np.uint8)
+        if spec.get("padding_noise", True):
+            block[:, d:] = self.rng.integers(0, 256, size=(vertices, stride - d))
+        self.memory.load(addr, block.reshape(-1))
+        bitmap_addr = self.alloc.alloc(name + ".bitmap", 8 * vertices, align=8)
+        self.memory.load(bitmap_addr, words.astype("<u8").view(np.uint8))
+        self.features[name] = {"addr": addr, "stride": stride, "bitmap_addr": bitmap_addr,
+                               "d": d, "vertices": vertices, "zero": spec.get("zero_blocks", 0.0),
+                               "std": 74.0 * math.sqrt(1 - spec.get("zero_blocks", 0.0)),
+                               "rows": rows, "words": words}
+
+    def garbage_array(self, name, size, align=64):
+        addr = self.alloc.alloc(name, size, align=align)
+        self.memory.load(addr, self.rng.integers(0, 256, size=size).astype(np.uint8))
+        return addr
+
+    def build_job(self, name, spec):
+        job = dict(JOB_DEFAULTS)
+        job.update(spec)
+        graph = self.graphs[job["graph"]]
+        vertices = graph["vertices"]
+        if "input_job" in job:
+            source = self.jobs[job["input_job"]]
+            feat = {"addr": source["fields"]["out_addr"],
+                    "stride": source["fields"]["out_stride"],
+                    "bitmap_addr": source["fields"]["out_bitmap_addr"],
+                    "d": source["fields"]["d_out"], "std": 40.0}
+        else:
+            feat = self.features[job["features"]]
+        d_in = feat["d"]
+        d_out = job["d_out"]
+        order = 1 if job["order"] == "combine_first" else 0
+        agg = AGG_OPS[job["agg"]]
+        first, count = job.get("dst", [0, vertices])
+        src_first, src_count = job.get("src", [0, vertices])
+        limit = job["sample_limit"]
+        seed = job.get("seed", int(self.rng.integers(0, 1 << 32)))
+        row_ptr_addr = graph["row_ptr_addr"]
+        col_addr = graph["col_addr"]
+        row_ptr = graph["graph"].row_ptr.copy()
+        col = graph["graph"].col.copy()
+
+        # Data errors on private copies of the graph
+        if "bad_index" in job:
+            bad = job["bad_index"]
+            v = bad["vertex"]
+            start, degree = int(row_ptr[v]), int(row_ptr[v + 1] - row_ptr[v])
+            positions = gm.sample_positions(v, start, degree, limit, seed)
+            if bad.get("sampled", True):
+                e = positions[len(positions) // 2]
+            else:
+                others = [e for e in range(start, start + degree) if e not in positions]
+                if not others:
+                    raise CaseError("vertex %d has no unsampled edge" % v)
+                e = others[len(others) // 2]
+            col[e] = bad.get("value", graph["vertices"] + 5)
+            places = self.place_graph(name + ".bad", row_ptr, col, graph["edge_weights"])
+            col_addr = places["col_addr"]
+            row_ptr_addr = places["row_ptr_addr"]
+        if "bad_row_ptr" in job:
+            i = job["bad_row_ptr"]["vertex"]
+            if row_ptr[i - 1] < 1:
+                raise CaseError("row pointer %d cannot decrease" % i)
+            row_ptr[i] = row_ptr[i - 1] - 1
+            places = self.place_graph(name + ".bad", row_ptr, col, graph["edge_weights"])
+            col_addr = places["col_addr"]
+            row_ptr_addr = places["row_ptr_addr"]
+
+        # Weights, biases and scales
+        blocks = gm.column_blocks(d_out)
+        weights = self.rng.integers(-128, 128, size=(d_in, 32 * blocks)).astype(np.int8)
+        layout = np.concatenate([weights[:, 32 * j:32 * (j + 1)].reshape(-1)
+                                 for j in range(blocks)])
+        weight_addr = self.alloc.alloc(name + ".weight", len(layout))
+        self.memory.load(weight_addr, layout.view(np.uint8))
+        degrees = np.diff(row_ptr)[first:first + count]
+        sampled = np.minimum(np.maximum(degrees, 0), limit)
+        mean_n = max(float(sampled.mean()) if count else 1.0, 1.0)
+        w_std = 1.0
+        if job["edge_weight"]:
+            low, high = self.case["graphs"][job["graph"]].get("edge_weight_range", [-128, 127])
+            w_std = math.sqrt((low * low + low * high + high * high) / 3.0)
+        terms = mean_n * w_std ** 2 + ((job["self_factor"] / 128.0) ** 2 if job["self"] else 0)
+        a_std = 128.0 * feat["std"] * math.sqrt(max(terms, 1e-3))
+        if agg == gm.AGG_MEAN:
+            a_std /= mean_n
+        agg_scale, agg_shift = choose_quant(48.0 / a_std)
+        agg_scale = job.get("agg_scale", agg_scale)
+        agg_shift = job.get("agg_shift", agg_shift)
+        p_std = math.sqrt(d_in) * 45.0 * 74.0
+        scales = np.zeros(d_out, dtype=np.uint32)
+        for c in range(d_out):
+            scale, shift = choose_quant(48.0 / p_std * (0.6 + 0.8 * self.rng.random()))
+            if c % 16 == 5:
+                scale, shift = 1, 0
+            elif c % 16 == 9:
+                scale, shift = 0, int(self.rng.integers(0, 64))
+            scales[c] = scale | shift << 16
+        if order == 0:
+            bias = self.rng.normal(0, p_std / 2, size=d_out).astype(np.int64)
+            bias[3::16] = (1 << 31) - 1 - self.rng.integers(0, 1 << 16, size=len(bias[3::16]))
+            bias[7::16] = -(1 << 31) + self.rng.integers(0, 1 << 16, size=len(bias[7::16]))
+        else:
+            bias = self.rng.integers(-40, 41, size=d_out).astype(np.int64)
+            bias[3::16] = (1 << 31) - 1
+            bias[7::16] = -(1 << 31)
+            bias[11::16] = 1000
+        bias = job.get("bias_values", bias)
+        bias_addr = self.alloc.alloc(name + ".bias", 4 * d_out)
+        self.memory.load(bias_addr, np.asarray(bias, dtype="<i4").view(np.uint8))
+        scale_addr = self.alloc.alloc(name + ".scale", 4 * d_out)
+        self.memory.load(scale_addr, scales.astype("<u4").view(np.uint8))
+
+        # Outputs
+        out_stride = gm.padded(d_out) + job["out_pad"]
+        out_addr = self.garbage_array(name + ".out", vertices * out_stride)
+        out_bitmap_addr = self.garbage_array(name + ".out_bitmap", 8 * vertices, align=8)
+        inter_stride = gm.padded(d_out) + job["inter_pad"]
+        inter_addr = inter_bitmap_addr = 0
+        if order == 1:
+            inter_addr = self.garbage_array(name + ".inter", vertices * inter_stride)
+            inter_bitmap_addr = self.garbage_array(name + ".inter_bitmap", 8 * vertices, align=8)
+        elif job["unused_garbage"]:
+            inter_addr = 0xFF_0000_0000_0123
+            inter_bitmap_addr = 0x1_0000_0000_0005
+            inter_stride = 3
+
+        flags = (order | agg << 1 | int(job["self"]) << 3 | int(job["edge_weight"]) << 4
+                 | int(job["skip"]) << 5 | int(job["relu"]) << 6
+                 | int(job["concentrated_only"]) << 7 | int(job["out_bitmap"]) << 8)
+        if job["flags_noise"]:
+            flags |= int(self.rng.integers(0, 1 << 23)) << 9
+        fields = {
+            "flags": flags, "d_in": d_in, "d_out": d_out,
+            "vertex_count": job.get("vertex_count", vertices),
+            "dst_first": first, "dst_count": count, "src_first": src_first,
+            "src_count": src_count, "sample_limit": limit, "threshold": job["threshold"],
+            "self_factor": job["self_factor"], "seed": seed, "agg_scale": agg_scale,
+            "agg_shift": agg_shift, "feat_stride": feat["stride"], "out_stride": out_stride,
+            "inter_stride": inter_stride, "row_ptr_addr": row_ptr_addr,
+            "col_idx_addr": col_addr, "edge_weight_addr": graph["edge_weight_addr"],
+            "feat_addr": feat["addr"], "feat_bitmap_addr": feat["bitmap_addr"],
+            "weight_addr": weight_addr, "bias_addr": bias_addr, "scale_addr": scale_addr,
+            "out_addr": out_addr, "out_bitmap_addr": out_bitmap_addr, "inter_addr": inter_addr,
+            "inter_bitmap_addr": inter_bitmap_addr,
+        }
+        if job["unused_garbage"]:
+            if not job["edge_weight"]:
+                fields["edge_weight_addr"] = 0xABCD_0000_0000_0001
+            if not job["skip"]:
+                fields["feat_bitmap_addr"] = 0x8000_0000_0000_0003
+            if not job["out_bitmap"]:
+                fields["out_bitmap_addr"] = 0x4000_0000_0000_0007
+        for key, value in job.get("fields", {}).items():
+            fields[key] = number(value)
+        raw = {number(k): (number(v[0]), v[1]) for k, v in job.get("raw", {}).items()}
+        descriptor = pack_descriptor(fields, raw)
+
+        # Rough cycle estimate for time-outs
+        b_agg = gm.blocks_of(d_in if order == 0 else d_out)
+        feature_beats = (int(sampled.sum()) + (count if job["self"] else 0)) * b_agg
+        mac = 0
+        weight_beats = 32 * d_in * blocks // 64
+        if order == 1:
+            feature_beats += src_count * gm.blocks_of(d_in)
+            mac = (src_count + 31) // 32 * blocks * d_in
+        else:
+            mac = (count + 31) // 32 * blocks * d_in
+        writes = count * (gm.blocks_of(d_out) + 1) * (2 if order else 1)
+        estimate = (4000 + 4 * (feature_beats + weight_beats + writes + count) + 2 * mac
+                    + 2000 * (gm.tiles_of(count, b_agg) + 1))
+        self.jobs[name] = {"spec": job, "fields": fields, "descriptor": descriptor,
+                           "estimate": estimate, "weights": weights[:, :d_out],
+                           "bias": np.asarray(bias, dtype=np.int64), "scales": scales,
+                           "row_ptr": row_ptr, "col": col}
+
+    # Ring planning
+
+    def plan(self):
+        rings = []
+        ring = self.new_ring(self.case.get("ring", {}).get("size", 16))
+        rings.append(ring)
+        plan = []
+        tails = {id(ring): 0}
+        for step in self.case["steps"]:
+            op = step["op"]
+            if op == "submit":
+                slots = []
+                for name in step["jobs"]:
+                    slot = tails[id(ring)]
+                    if ring.slots.get(slot, name) != name:
+                        raise CaseError("ring slot %d reused by another job" % slot)
+                    ring.slots[slot] = name
+                    addr = ring.base + 256 * slot
+                    self.memory.load(addr, self.jobs[name]["descriptor"])
+                    slots.append((name, slot, addr))
+                    tails[id(ring)] = (slot + 1) % ring.size
+                plan.append(slots)
+            elif op == "reset":
+                ring = self.new_ring(step.get("ring_size", ring.size))
+                tails[id(ring)] = 0
+                rings.append(ring)
+                plan.append(ring)
+            else:
+                plan.append(None)
+        return plan, rings
+
+    def new_ring(self, size):
+        cursor = (self.alloc.cursor + 255) // 256 * 256
+        self.alloc.cursor = cursor
+        self.ring_count = getattr(self, "ring_count", 0) + 1
+        base = self.alloc.alloc("ring%d" % self.ring_count, 256 * size, near_page=False)
+        assert base % 256 == 0
+        return Ring(base, size)
+
+    # Script pieces
+
+    def setup_registers(self, ring):
+        s = self.script
+        s.comment("reset values")
+        for name, value in RESET_VALUES.items():
+            s.apb_read(REG[name], value)
+        s.apb_read(REG["STATUS"], 0, 0x33)
+        for name, offset in COUNTERS:
+            s.apb_read(offset, 0)
+        s.comment("read-only and unlisted offsets")
+        for offset in (REG["ID"], REG["STATUS"], REG["RING_HEAD"], REG["ERR_CODE"], 0x134):
+            s.apb_write(offset, 0x5A5A5A5A)
+        s.apb_read(REG["ID"], RESET_VALUES["ID"])
+        s.apb_read(REG["RING_HEAD"], 0)
+        s.apb_read(REG["ERR_CODE"], 0)
+        s.apb_read(0x134, 0)
+        for offset in (0x038, 0x03C, 0x048, 0x0FC, 0x13C, 0xFFC):
+            s.apb_write(offset, 0xFFFFFFFF)
+            s.apb_read(offset, 0)
+        s.apb_write(REG["ARB_SHARE"], 0x01FF0310)
+        s.apb_read(REG["ARB_SHARE"], 0x01FF0310)
+        s.apb_write(REG["ARB_SHARE"], RESET_VALUES["ARB_SHARE"])
+        s.apb_read(REG["RING_TAIL"], 0, 0xFFFF)
+        s.comment("ring setup")
+        s.apb_write(REG["IRQ_ENABLE"], 3)
+        s.apb_write(REG["RING_BASE_LO"], (ring.base & 0xFFFFFF00) | 0xA5)
+        s.apb_write(REG["RING_BASE_HI"], ring.base >> 32)
+        s.apb_write(REG["RING_SIZE"], ring.size)
+        s.apb_read(REG["RING_BASE_LO"], ring.base & 0xFFFFFF00)
+        s.apb_read(REG["RING_BASE_HI"], ring.base >> 32, 0xFF)
+        s.apb_read(REG["RING_SIZE"], ring.size, 0xFFFF)
+        for name, value in self.case.get("registers", {}).items():
+            s.apb_write(REG[name], number(value))
+            s.apb_read(REG[name], number(value))
+        s.apb_write(REG["CTRL"], CTRL_ENABLE)
+        s.apb_read(REG["CTRL"], CTRL_ENABLE, 0xF)
+
+    def build(self):
+        case = self.case
+        for name, spec in case.get("graphs", {}).items():
+            self.build_graph(name, spec)
+        for name, spec in case.get("features", {}).items():
+            self.build_features(name, spec)
+        for name, spec in case.get("jobs", {}).items():
+            self.build_job(name, spec)
+        plan, rings = self.plan()
+        os.makedirs(self.outdir, exist_ok=True)
+        init_beats = write_init_image(self.memory, os.path.join(self.outdir, "mem_init.hex"))
+
+        s = self.script
+        axi = case.get("axi", {})
+        s.add("seed", case.get("seed", 1))
+        s.add("axi_rd_latency", *axi.get("rd_latency", [10, 40]))
+        s.add("axi_wr_latency", *axi.get("wr_latency", [5, 20]))
+        s.add("axi_reorder", axi.get("reorder", 0))
+        s.add("axi_stall", *axi.get("stall", [0, 0, 0, 0, 0]))
+        s.add("load", "mem_init.hex")
+        ring = rings[0]
+        self.setup_registers(ring)
+
+        model = gm.GnaModel(self.memory)
+        self.model = model
+        state = {"halted": False, "irq": 0, "err": (0, 0, 0, 0), "faults": [], "pending": [],
+                 "batch": None, "ring": ring}
+        for step, planned in zip(case["steps"], plan):
+            op = step["op"]
+            if op == "submit":
+                self.step_submit(step, planned, state)
+            elif op == "wait":
+                self.step_wait(step, state)
+            elif op == "abort":
+                self.step_abort(step, state)
+            elif op == "reset":
+                self.step_reset(step, planned, state)
+            elif op == "clear_error":
+                self.step_clear_error(step, state)
+            elif op == "idle":
+                s.add("wait", step.get("cycles", 100))
+            else:
+                raise CaseError("unknown step %s" % op)
+        if state["pending"] or state["batch"] is not None:
+            raise CaseError("case ends with jobs not waited for")
+        s.save(os.path.join(self.outdir, "script.txt"))
+        manifest = {
+            "name": case.get("name"), "tags": case.get("tags", []),
+            "max_cycles": self.total_timeout + 200000, "batches": self.batches,
+            "tbcount_labels": self.tbcount_labels, "targets": case.get("targets", []),
+            "expect_files": self.expect_files, "init_beats": init_beats,
+        }
+        with open(os.path.join(self.outdir, "manifest.json"), "w") as out:
+            json.dump(manifest, out, indent=1)
+        return manifest
+
+    def step_submit(self, step, planned, state):
+        s = self.script
+        ring = state["ring"]
+        if state["batch"] is None:
+            label = step.get("label", "b%d" % len(self.batches))
+            state["batch"] = {"label": label, "jobs": [], "outcomes": [], "clean": True,
+                              "array_tiles": 0, "tiles": 0, "timeout": 0}
+            s.comment("batch %s" % label)
+            s.apb_write(REG["CTRL"], CTRL_ENABLE | CTRL_CLEAR_COUNTERS)
+            s.add("tbcount")
+            self.tbcount_labels.append(label + ".start")
+        for name, slot, addr in planned:
+            job = self.jobs[name]
+            faults = self.resolve_faults(name, slot, addr, state)
+            for fault in faults:
+                s.add("inject_%s" % fault.kind, "%010x" % fault.low, "%010x" % fault.high,
+                      fault.resp)
+                state["faults"].append(fault)
+            state["pending"].append((name, slot, addr))
+            state["batch"]["jobs"].append(name)
+            state["batch"]["timeout"] += job["estimate"]
+        ring.tail = (planned[-1][1] + 1) % ring.size
+        s.comment("submit %s" % " ".join(p[0] for p in planned))
+        s.apb_write(REG["RING_TAIL"], ring.tail)
+
+    def resolve_faults(self, name, slot, addr, state):
+        specs = self.jobs[name]["spec"].get("faults", [])
+        if not specs:
+            return []
+        if state["pending"]:
+            raise CaseError("a job with faults must be first in its batch")
+        faults = []
+        for spec in specs:
+            resp = spec.get("resp", gm.RESP_SLVERR)
+            array = spec["array"]
+            if array == "desc":
+                beat = addr + 64 * spec.get("beat", 0)
+                faults.append(gm.Fault("rd", beat, beat, resp))
+                continue
+            if array == "status":
+                faults.append(gm.Fault("wr", addr + 0xC0, addr + 0xC0, resp))
+                continue
+            kind = spec.get("kind", "rd")
+            desc = self.model.fetch(addr)
+            passes, results, scratch = self.model.compute(desc)
+            reads, writes = gm.job_accesses(scratch, desc, addr, [r[0] for r in results],
+                                            [r[1] for r in results])
+            table = reads if kind == "rd" else writes
+            tile = spec.get("tile")
+            pass_index = spec.get("pass")
+            if tile == "last":
+                cfg = passes[pass_index or 0]
+                tile = cfg.tiles - 1
+            candidates = []
+            for beat, accesses in sorted(table.items()):
+                if len({a.client for a in accesses}) != 1:
+                    continue
+                if any(a.array == array and a.needed
+                       and (tile is None or a.tile == tile)
+                       and (pass_index is None or a.pass_index == pass_index)
+                       for a in accesses):
+                    candidates.append(beat)
+            order = self.rng.permutation(len(candidates))
+            chosen = None
+            for i in order[:40]:
+                beat = candidates[int(i)]
+                fault = gm.Fault(kind, beat, beat, resp)
+                trial = gm.GnaModel(self.memory.copy())
+                try:
+                    trial.run(addr, slot, state["faults"] + faults + [fault])
+                except gm.Unpredictable:
+                    continue
+                chosen = fault
+                break
+            if chosen is None:
+                raise CaseError("no predictable beat for fault %s of job %s" % (spec, name))
+            faults.append(chosen)
+        return faults
+
+    def run_pending(self, state, abort=None, reset=None):
+        """Run pending jobs until the ring halts; abort or reset apply to the first job."""
+        outcomes = []
+        ring = state["ring"]
+        while state["pending"] and not state["halted"]:
+            name, slot, addr = state["pending"].pop(0)
+            outcome = self.model.run(addr, slot, list(state["faults"]), abort=abort, reset=reset)
+            outcome.name = name
+            outcomes.append(outcome)
+            ring.head = (slot + 1) % ring.size
+            batch = state["batch"]
+            batch["outcomes"].append(self.describe(outcome))
+            if outcome.error:
+                state["halted"] = True
+                state["irq"] |= 2
+                state["err"] = (outcome.code, outcome.client, outcome.address, slot)
+                batch["clean"] = False
+            else:
+                state["irq"] |= 1
+                batch["array_tiles"] += outcome.array_tiles
+                batch["tiles"] += outcome.tiles
+            if abort is not None or reset is not None:
+                break
+        return outcomes
+
+    @staticmethod
+    def describe(outcome):
+        return {"job": outcome.name, "slot": outcome.ring_index, "code": outcome.code,
+                "client": outcome.client, "address": "%#x" % outcome.address,
+                "tiles": outcome.tiles, "status_written": outcome.status_written,
+                "array_tiles": outcome.array_tiles}
+
+    def step_wait(self, step, state):
+        s = self.script
+        ring = state["ring"]
+        batch = state["batch"]
+        if batch is None:
+            raise CaseError("wait without submitted jobs")
+        self.run_pending(state)
+        timeout = 10 * batch["timeout"] + 20000
+        self.total_timeout += timeout
+        label = batch["label"]
+        s.comment("wait for %s" % label)
+        s.poll(REG["RING_HEAD"], ring.head, 0xFFFF, timeout)
+        status = (2 if state["halted"] else 0) | (4 if ring.head == ring.tail else 0)
+        s.poll(REG["STATUS"], status, 0x37, 20000)
+        if state["irq"]:
+            s.add("wait_irq", 1000)
+        s.apb_read(REG["IRQ_STATUS"], state["irq"], 3)
+        s.apb_write(REG["IRQ_STATUS"], 3)
+        s.apb_read(REG["IRQ_STATUS"], 0, 3)
+        state["irq"] = 0
+        code, client, address, index = state["err"]
+        s.apb_read(REG["ERR_CODE"], code | client << 8, 0x70F)
+        s.apb_read(REG["ERR_ADDR_LO"], address & 0xFFFFFFFF)
+        s.apb_read(REG["ERR_ADDR_HI"], address >> 32, 0xFF)
+        s.apb_read(REG["ERR_INDEX"], index, 0xFFFF)
+        for name, offset in COUNTERS:
+            s.add("perf", "%s.%s" % (label, name), "%03x" % offset)
+        s.add("tbcount")
+        self.tbcount_labels.append(label + ".end")
+        if batch["clean"]:
+            s.apb_read(0x134, len(batch["outcomes"]))
+            s.apb_read(0x138, batch["tiles"])
+        expect = "mem_expect_%d.hex" % len(self.expect_files)
+        write_expect_image(self.memory, os.path.join(self.outdir, expect))
+        self.expect_files.append(expect)
+        s.add("check", expect)
+        batch["expect"] = expect
+        self.batches.append(batch)
+        state["batch"] = None
+
+    def step_abort(self, step, state):
+        s = self.script
+        during = step.get("pass", "main")
+        job = self.jobs[state["pending"][0][0]]
+        s.comment("abort during the %s pass" % during)
+        s.poll(REG["STATUS"], PASS_CODES[during] << 4 | 1, 0x31, 10 * job["estimate"])
+        s.add("wait", step.get("delay", 50))
+        s.apb_write(REG["CTRL"], CTRL_ENABLE | CTRL_ABORT)
+        self.run_pending(state, abort=PASS_CODES[during])
+
+    def step_reset(self, step, new_ring, state):
+        s = self.script
+        during = step.get("pass", "main")
+        job = self.jobs[state["pending"][0][0]]
+        s.comment("reset during the %s pass" % during)
+        s.poll(REG["STATUS"], PASS_CODES[during] << 4 | 1, 0x31, 10 * job["estimate"])
+        s.add("wait", step.get("delay", 100))
+        s.add("reset", step.get("cycles", 8))
+        self.run_pending(state, reset=PASS_CODES[during])
+        batch = state["batch"]
+        batch["outcomes"][-1].update({"code": None, "client": None, "reset": True})
+        batch["clean"] = False
+        batch["reset"] = True
+        self.total_timeout += 10 * job["estimate"]
+        # Close the batch without register checks, every register is back at reset
+        self.batches.append(batch)
+        s.add("tbcount")
+        self.tbcount_labels.append(batch["label"] + ".end")
+        state.update({"halted": False, "irq": 0, "err": (0, 0, 0, 0), "pending": [],
+                      "batch": None, "ring": new_ring})
+        if state["faults"]:
+            s.add("clear_inject")
+            state["faults"] = []
+        self.setup_registers(new_ring)
+        expect = "mem_expect_%d.hex" % len(self.expect_files)
+        write_expect_image(self.memory, os.path.join(self.outdir, expect))
+        self.expect_files.append(expect)
+        s.add("check", expect)
+
+    def step_clear_error(self, step, state):
+        s = self.script
+        if state["faults"]:
+            s.add("clear_inject")
+            state["faults"] = []
+        s.comment("clear the error and resume")
+        if state["pending"]:
+            # Pending jobs resume at once, so they form a new batch
+            label = step.get("label", "b%d" % len(self.batches))
+            state["batch"] = {"label": label, "jobs": [p[0] for p in state["pending"]],
+                              "outcomes": [], "clean": True, "array_tiles": 0, "tiles": 0,
+                              "timeout": sum(self.jobs[p[0]]["estimate"]
+                                             for p in state["pending"])}
+            # Clear the counters while the ring is still halted, so no traffic is missed
+            s.apb_write(REG["CTRL"], CTRL_ENABLE | CTRL_CLEAR_COUNTERS)
+            s.add("tbcount")
+            self.tbcount_labels.append(label + ".start")
+        s.apb_write(REG["CTRL"], CTRL_ENABLE | CTRL_CLEAR_ERROR)
+        s.apb_read(REG["ERR_CODE"], 0, 0x70F)
+        s.apb_read(REG["ERR_ADDR_LO"], 0)
+        s.apb_read(REG["ERR_INDEX"], 0, 0xFFFF)
+        state["halted"] = False
+        state["err"] = (0, 0, 0, 0)
+
+
+def load_case(path):
+    with open(path) as handle:
+        case = json.load(handle)
+    case.setdefault("name", os.path.splitext(os.path.basename(path))[0])
+    return case
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Generate the files of one test case")
+    parser.add_argument("case", help="case JSON file")
+    parser.add_argument("outdir", help="output folder")
+    args = parser.parse_args()
+    case = load_case(args.case)
+    print("generating %s into %s" % (case["name"], args.outdir))
+    manifest = CaseBuilder(case, args.outdir).build()
+    for batch in manifest["batches"]:
+        print("  %s: %s" % (batch["label"], ", ".join(
+            "%s code %d client %d" % (o["job"], o["code"], o["client"])
+            for o in batch["outcomes"])))
+
+
+if __name__ == "__main__":
+    main()

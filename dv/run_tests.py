@@ -1,0 +1,386 @@
+#!/usr/bin/env python3
+# Test runner
+
+import argparse
+import concurrent.futures
+import fnmatch
+import glob
+import json
+import os
+import re
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+DV = os.path.join(ROOT, "dv")
+CASES = os.path.join(DV, "tests", "cases")
+KNOWN = os.path.join(DV, "tests", "known_issues.txt")
+MODEL_CHECK = "model_selfcheck"
+
+sys.path.insert(0, os.path.join(DV, "gen"))
+sys.path.insert(0, os.path.join(DV, "model"))
+
+PERF_LINE = re.compile(r"^\s*PERF\s+(\S+)\s+(\d+)\s*$")
+TBCOUNT_LINE = re.compile(r"^\s*TBCOUNT\s+(\w+)\s+(\d+)\s*$")
+TBCOUNT_KEYS = ("rd_busy", "rd_beats", "wr_beats", "cycles")
+
+
+def load_known():
+    known = {}
+    if os.path.exists(KNOWN):
+        with open(KNOWN) as handle:
+            for line in handle:
+                line = line.strip()
+                if not line or line.startswith("#"):
+                    continue
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip() or "no reason given"
+    return known
+
+
+def load_cases():
+    cases = {}
+    for path in sorted(glob.glob(os.path.join(CASES, "*.json"))):
+        with open(path) as handle:
+            case = json.load(handle)
+        name = os.path.splitext(os.path.basename(path))[0]
+        case["name"] = name
+        cases[name] = case
+    return cases
+
+
+def select(cases, names, tags, exclude):
+    chosen = []
+    for name, case in cases.items():
+        case_tags = set(case.get("tags", []))
+        if names and not any(fnmatch.fnmatchcase(name, pattern) for pattern in names):
+            continue
+        if tags and not case_tags & set(tags):
+            continue
+        if exclude and case_tags & set(exclude):
+            continue
+        chosen.append(name)
+    return chosen
+
+
+# Log parsing and figures
+
+def parse_log(text):
+    perf = {}
+    counts = []
+    current = {}
+    passed = failed = False
+    reasons = []
+    for line in text.splitlines():
+        if line.startswith("TB PASS"):
+            passed = True
+        elif line.startswith("TB FAIL"):
+            failed = True
+            reasons.append(line.strip())
+        match = PERF_LINE.match(line)
+        if match:
+            perf[match.group(1)] = int(match.group(2))
+            continue
+        match = TBCOUNT_LINE.match(line)
+        if match:
+            current[match.group(1)] = int(match.group(2))
+            if all(key in current for key in TBCOUNT_KEYS):
+                counts.append(current)
+                current = {}
+    return passed, failed, reasons, perf, counts
+
+
+def ratio(numerator, denominator):
+    if denominator == 0:
+        raise ValueError("division by a zero counter")
+    return numerator / denominator
+
+
+def evaluate_target(target, perf, batches):
+    """Return (met, text) for one performance target."""
+    figure = target["figure"]
+    label = target["batch"]
+
+    def counter(name, which=label):
+        key = "%s.%s" % (which, name)
+        if key not in perf:
+            raise KeyError("missing PERF %s" % key)
+        return perf[key]
+
+    if figure == "lane_utilization":
+        value = ratio(counter("LANE_BUSY"), 256 * counter("AGG_CYCLES"))
+        hits, misses = counter("WINDOW_HITS"), counter("WINDOW_MISSES")
+        extra = ", window hit rate %.1f%%" % (100 * ratio(hits, hits + misses)) \
+            if hits + misses else ", no window requests"
+    elif figure == "read_busy":
+        value = ratio(counter("RD_BUSY"), counter("AGG_CYCLES"))
+        hits, misses = counter("WINDOW_HITS"), counter("WINDOW_MISSES")
+        extra = ", window misses %d of %d" % (misses, hits + misses)
+    elif figure == "feature_bytes":
+        reference = target["reference"]
+        value = ratio(counter("RD_BYTES_GATHER"), counter("RD_BYTES_GATHER", reference))
+        extra = " (%d of %d bytes)" % (counter("RD_BYTES_GATHER"),
+                                        counter("RD_BYTES_GATHER", reference))
+    elif figure == "array_enable":
+        tiles = [b for b in batches if b["label"] == label][0]["array_tiles"]
+        array, mac = counter("ARRAY_CYCLES"), counter("MAC_CYCLES")
+        limit = mac + 64 * tiles
+        met = array <= limit
+        return met, "array enable: ARRAY_CYCLES %d, limit MAC_CYCLES %d + 64 x %d tiles = %d" % (
+            array, mac, tiles, limit)
+    else:
+        raise ValueError("unknown figure %s" % figure)
+    met = True
+    bounds = []
+    if "min" in target:
+        met = met and value >= target["min"]
+        bounds.append("at least %.0f%%" % (100 * target["min"]))
+    if "max" in target:
+        met = met and value <= target["max"]
+        bounds.append("at most %.0f%%" % (100 * target["max"]))
+    text = "%s of %s: %.1f%%%s" % (figure.replace("_", " "), label, 100 * value, extra)
+    if bounds:
+        text += ", target %s" % " and ".join(bounds)
+    return met, text
+
+
+def cross_check(batch, perf, counts_by_label):
+    """Counters against the testbench's own counts for a batch without errors."""
+    label = batch["label"]
+    start = counts_by_label.get(label + ".start")
+    end = counts_by_label.get(label + ".end")
+    if start is None or end is None:
+        return ["missing TBCOUNT lines for %s" % label]
+    delta = {key: end[key] - start[key] for key in TBCOUNT_KEYS}
+
+    def counter(name):
+        return perf.get("%s.%s" % (label, name))
+
+    problems = []
+    names = ["RD_BUSY", "RD_BYTES_DESC", "RD_BYTES_EDGE", "RD_BYTES_GATHER", "RD_BYTES_WEIGHT",
+             "WR_BYTES", "AGG_CYCLES", "COMB_CYCLES"]
+    if any(counter(name) is None for name in names):
+        return ["missing PERF lines for %s" % label]
+    if counter("RD_BUSY") != delta["rd_busy"]:
+        problems.append("%s RD_BUSY %d, testbench %d" % (label, counter("RD_BUSY"),
+                                                          delta["rd_busy"]))
+    read_bytes = sum(counter(n) for n in names[1:5])
+    if read_bytes != 64 * delta["rd_beats"]:
+        problems.append("%s RD_BYTES total %d, testbench %d beats" % (label, read_bytes,
+                                                                      delta["rd_beats"]))
+    if counter("WR_BYTES") != 64 * delta["wr_beats"]:
+        problems.append("%s WR_BYTES %d, testbench %d beats" % (label, counter("WR_BYTES"),
+                                                                 delta["wr_beats"]))
+    jobs = len(batch["outcomes"])
+    if counter("AGG_CYCLES") == 0:
+        problems.append("%s AGG_CYCLES is zero after %d jobs" % (label, jobs))
+    if counter("RD_BYTES_DESC") < 192 * jobs:
+        problems.append("%s RD_BYTES_DESC %d is below three beats per descriptor" % (
+            label, counter("RD_BYTES_DESC")))
+    if counter("WR_BYTES") < 64 * jobs:
+        problems.append("%s WR_BYTES %d is below one status beat per job" % (
+            label, counter("WR_BYTES")))
+    for name in ("AGG_CYCLES", "COMB_CYCLES"):
+        if counter(name) > delta["cycles"]:
+            problems.append("%s %s %d above %d elapsed cycles" % (label, name, counter(name),
+                                                                   delta["cycles"]))
+    return problems
+
+
+# Running one case
+
+def run_case(name, case, args):
+    import build_case
+
+    outdir = os.path.join(args.build, name)
+    result = {"name": name, "notes": [], "status": "FAIL", "reason": ""}
+    started = time.time()
+    try:
+        manifest = build_case.CaseBuilder(case, outdir).build()
+    except Exception as error:  # generation failures are reported, never skipped
+        result["reason"] = "generation failed: %s: %s" % (type(error).__name__, error)
+        return result
+    result["notes"].append("generated %d batches, %d initial beats (%.1f s)" % (
+        len(manifest["batches"]), manifest["init_beats"], time.time() - started))
+    if args.gen_only:
+        result["status"] = "GENERATED"
+        return result
+    sim_cmd = os.environ.get("SIM_CMD")
+    if not sim_cmd:
+        result["reason"] = "SIM_CMD is not set, the simulation cannot run"
+        return result
+    script = os.path.abspath(os.path.join(outdir, "script.txt"))
+    command = "%s +SCRIPT=%s +MAX_CYCLES=%d" % (sim_cmd, script, manifest["max_cycles"])
+    log_path = os.path.join(outdir, "sim.log")
+    try:
+        run = subprocess.run(command, shell=True, cwd=outdir, stdout=subprocess.PIPE,
+                             stderr=subprocess.STDOUT, timeout=case.get("wall_timeout",
+                                                                          args.timeout))
+        text = run.stdout.decode(errors="replace")
+        code = run.returncode
+    except subprocess.TimeoutExpired as error:
+        text = (error.stdout or b"").decode(errors="replace")
+        code = None
+    with open(log_path, "w") as handle:
+        handle.write(text)
+    passed, failed, reasons, perf, counts = parse_log(text)
+    if code is None:
+        result["reason"] = "wall-clock time-out after %d s" % case.get("wall_timeout",
+                                                                      args.timeout)
+        return result
+    problems = []
+    if failed:
+        problems.append("; ".join(reasons[:3]))
+    if not passed:
+        lines = [line.strip() for line in text.splitlines() if line.strip()]
+        problems.append("no TB PASS line" + (", log ends with: %s" % lines[-1][:200]
+                                              if lines and not failed else ""))
+    if code != 0:
+        problems.append("simulator exit code %d" % code)
+
+    # Per-batch figures and cross-checks
+    labels = manifest["tbcount_labels"]
+    counts_by_label = dict(zip(labels, counts))
+    if passed and len(counts) != len(labels):
+        problems.append("expected %d TBCOUNT groups, found %d" % (len(labels), len(counts)))
+    for batch in manifest["batches"]:
+        label = batch["label"]
+        if batch.get("reset"):
+            continue
+        agg = perf.get(label + ".AGG_CYCLES")
+        comb = perf.get(label + ".COMB_CYCLES")
+        if agg is None or comb is None:
+            if passed:
+                problems.append("missing PERF lines for %s" % label)
+            continue
+        result["notes"].append("%s: aggregation %d cycles, combination %d cycles" % (
+            label, agg, comb))
+        if batch["clean"] and passed:
+            problems += cross_check(batch, perf, counts_by_label)
+    for target in manifest["targets"]:
+        try:
+            met, text = evaluate_target(target, perf, manifest["batches"])
+        except (KeyError, ValueError) as error:
+            met, text = False, "%s of %s cannot be computed: %s" % (
+                target["figure"], target["batch"], error)
+        enforce = target.get("enforce", True)
+        result["notes"].append("%s: %s%s" % ("target met" if met else "TARGET MISSED", text,
+                                             "" if enforce else " (reported only)"))
+        if not met and enforce:
+            problems.append("target missed: %s" % text)
+    if problems:
+        result["reason"] = "; ".join(problems)
+    else:
+        result["status"] = "PASS"
+    result["seconds"] = time.time() - started
+    return result
+
+
+def run_model_check():
+    started = time.time()
+    run = subprocess.run([sys.executable, os.path.join(DV, "model", "test_gna_model.py")],
+                         stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
+    text = run.stdout.decode(errors="replace")
+    result = {"name": MODEL_CHECK, "notes": text.strip().splitlines(), "reason": "",
+              "seconds": time.time() - started}
+    if run.returncode == 0 and "model self-checks passed" in text:
+        result["status"] = "PASS"
+    else:
+        result["status"] = "FAIL"
+        result["reason"] = "model self-check failed (exit %d)" % run.returncode
+    return result
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Generate, simulate and check test cases")
+    parser.add_argument("cases", nargs="*", help="case names or glob patterns")
+    parser.add_argument("--all", action="store_true", help="run every case (the default)")
+    parser.add_argument("--tag", action="append", default=[], help="run cases with this tag")
+    parser.add_argument("--exclude-tag", action="append", default=[],
+                        help="skip cases with this tag")
+    parser.add_argument("--list", action="store_true", help="list the selected cases")
+    parser.add_argument("--gen-only", action="store_true",
+                        help="generate the selected cases without simulating")
+    parser.add_argument("--no-model-check", action="store_true",
+                        help="do not run the model self-checks first")
+    parser.add_argument("-j", "--jobs", type=int, default=1, help="cases run in parallel")
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "tests"),
+                        help="build folder")
+    parser.add_argument("--timeout", type=int, default=1800,
+                        help="wall-clock limit of one simulation in seconds")
+    args = parser.parse_args()
+    args.build = os.path.abspath(args.build)
+
+    cases = load_cases()
+    if args.all and (args.cases or args.tag):
+        parser.error("--all cannot be combined with case names or tags")
+    names = select(cases, args.cases, args.tag, args.exclude_tag)
+    if args.list:
+        for name in names:
+            print("%-32s %s" % (name, ",".join(cases[name].get("tags", []))))
+        return 0
+    if not names and not args.cases and not args.tag:
+        print("no cases found in %s" % CASES)
+        return 1
+    if args.cases and not names:
+        print("no case matches %s" % " ".join(args.cases))
+        return 1
+    known = load_known()
+    results = []
+    total = len(names) + (0 if args.no_model_check else 1)
+    done = 0
+
+    def report(result):
+        nonlocal done
+        done += 1
+        status = result["status"]
+        if status == "FAIL" and result["name"] in known:
+            status = "KNOWN"
+        elif status == "PASS" and result["name"] in known:
+            status = "PASS (listed as a known issue)"
+        result["shown"] = status
+        seconds = result.get("seconds")
+        print("[%d/%d] %-32s %s%s" % (done, total, result["name"], status,
+                                      " (%.1f s)" % seconds if seconds else ""), flush=True)
+        for note in result["notes"]:
+            print("        %s" % note)
+        if result["reason"]:
+            print("        reason: %s" % result["reason"])
+        if status == "KNOWN":
+            print("        known issue: %s" % known[result["name"]])
+        results.append(result)
+
+    print("running %d cases%s" % (len(names), "" if args.no_model_check
+                                  else " after the model self-checks"), flush=True)
+    if not args.no_model_check:
+        report(run_model_check())
+    if args.jobs > 1:
+        with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
+            futures = [pool.submit(run_case, name, cases[name], args) for name in names]
+            for future in concurrent.futures.as_completed(futures):
+                report(future.result())
+    else:
+        for name in names:
+            print("generating and running %s" % name, flush=True)
+            report(run_case(name, cases[name], args))
+
+    if args.gen_only:
+        generated = sum(1 for r in results if r["status"] == "GENERATED")
+        failed = sum(1 for r in results if r["status"] == "FAIL")
+        print("%d generated, %d failed" % (generated, failed))
+        return 1 if failed else 0
+    passed = sum(1 for r in results if r["status"] == "PASS")
+    failed = len(results) - passed
+    unexpected = [r for r in results if r["status"] != "PASS" and r["name"] not in known]
+    known_failed = [r for r in results if r["status"] != "PASS" and r["name"] in known]
+    if known_failed:
+        print("known issues: %s" % ", ".join(r["name"] for r in known_failed))
+    if unexpected:
+        print("unexpected failures: %s" % ", ".join(r["name"] for r in unexpected))
+    print("%d passed, %d failed" % (passed, failed))
+    return 1 if unexpected else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
