@@ -1,0 +1,138 @@
+// Address arbiter with beat shares
+
+module gna_mem_arb
+  import gna_pkg::*;
+#(
+    localparam int unsigned NumRequesters = 6,
+    localparam int unsigned NumShared = 4,
+    localparam int unsigned NumReaders = 4,
+    localparam int unsigned SharedWidth = 2,
+    localparam int unsigned SpentWidth = 9
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  mem_cfg_t                     mem_cfg_i,
+    input  logic     [NumRequesters-1:0] want_i,
+    input  logic     [   NumReaders-1:0] read_ok_i,
+    output logic     [  SharedWidth-1:0] read_pick_o,
+    input  logic     [NumRequesters-1:0] req_i,
+    input  logic     [ReqBeatsWidth-1:0] beats_m1_i [NumRequesters],
+    output logic     [NumRequesters-1:0] grant_o
+);
+
+  // Requester numbering
+  localparam int unsigned ReqDesc = 0;
+  localparam int unsigned ReqEdge = 1;
+  localparam int unsigned ReqGather = 2;
+  localparam int unsigned ReqWeight = 3;
+  localparam int unsigned ReqStatus = 4;
+  localparam int unsigned ReqBack = 5;
+
+  localparam int unsigned SharedMap[NumShared] = '{ReqEdge, ReqGather, ReqWeight, ReqBack};
+
+  logic [7:0] share_cfg[NumShared];
+  logic [7:0] share_q[NumShared];
+  logic [SharedWidth-1:0] turn_q;
+  logic [SpentWidth-1:0] spent_q;
+  logic [NumShared-1:0] shared_want;
+  logic [NumShared-1:0] shared_req;
+  logic [NumShared-1:0] shared_read_ok;
+  logic [SharedWidth-1:0] read_slot;
+  logic [ReqBeatsWidth-1:0] shared_beats_m1[NumShared];
+  logic [SharedWidth-1:0] pick;
+  logic picked;
+  logic shared_grant;
+  logic charged;
+  logic [SpentWidth-1:0] spent;
+  logic [3*7-1:0] unused_quotas;
+
+  assign unused_quotas = {mem_cfg_i.quota_edge, mem_cfg_i.quota_gather, mem_cfg_i.quota_weight};
+
+  // Register the shares, a share of 0 counting as 1
+  assign share_cfg[0]  = mem_cfg_i.share_edge;
+  assign share_cfg[1]  = mem_cfg_i.share_gather;
+  assign share_cfg[2]  = mem_cfg_i.share_weight;
+  assign share_cfg[3]  = mem_cfg_i.share_write;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NumShared; s++) begin
+        share_q[s] <= 8'd1;
+      end
+    end else begin
+      for (int s = 0; s < NumShared; s++) begin
+        share_q[s] <= (share_cfg[s] == '0) ? 8'd1 : share_cfg[s];
+      end
+    end
+  end
+
+  // Pick the first shared requester from the current turn onward
+  always_comb begin
+    for (int s = 0; s < NumShared; s++) begin
+      shared_req[s] = req_i[SharedMap[s]];
+      shared_want[s] = want_i[SharedMap[s]];
+      shared_beats_m1[s] = beats_m1_i[SharedMap[s]];
+    end
+    pick   = turn_q;
+    picked = 1'b0;
+    for (int k = 0; k < NumShared; k++) begin
+      if (!picked && shared_req[turn_q+SharedWidth'(k)]) begin
+        pick   = turn_q + SharedWidth'(k);
+        picked = 1'b1;
+      end
+    end
+  end
+
+  // Name the reader a read grant goes to, ignoring whether the AR channel is
+  // open. It matches the grant whenever a reader is granted, and it keeps
+  // ARREADY out of the payload select.
+  assign shared_read_ok = {1'b0, read_ok_i[ReqWeight], read_ok_i[ReqGather], read_ok_i[ReqEdge]};
+
+  always_comb begin
+    read_slot = turn_q;
+    for (int k = NumShared - 1; k >= 0; k--) begin
+      if (shared_read_ok[turn_q+SharedWidth'(k)]) begin
+        read_slot = turn_q + SharedWidth'(k);
+      end
+    end
+    read_pick_o = read_ok_i[ReqDesc] ? SharedWidth'(ReqDesc) : read_slot + 1'b1;
+  end
+
+  // Give descriptor and status requests precedence
+  always_comb begin
+    grant_o = '0;
+    shared_grant = 1'b0;
+    if (req_i[ReqDesc]) begin
+      grant_o[ReqDesc] = 1'b1;
+    end else if (req_i[ReqStatus]) begin
+      grant_o[ReqStatus] = 1'b1;
+    end else if (picked) begin
+      for (int s = 0; s < NumShared; s++) begin
+        grant_o[SharedMap[s]] = (pick == SharedWidth'(s));
+      end
+      shared_grant = 1'b1;
+    end
+  end
+
+  // Charge the granted beats and pass the turn once the share is spent. A grant
+  // made while the holder of the turn waits for an ID or a free channel is not
+  // charged, so a client that is only blocked keeps its turn.
+  assign spent   = ((pick == turn_q) ? spent_q : '0) + SpentWidth'(shared_beats_m1[pick]) + 1'b1;
+  assign charged = shared_grant && ((pick == turn_q) || !shared_want[turn_q]);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      turn_q  <= '0;
+      spent_q <= '0;
+    end else if (charged) begin
+      if (spent >= SpentWidth'(share_q[pick])) begin
+        turn_q  <= pick + 1'b1;
+        spent_q <= '0;
+      end else begin
+        turn_q  <= pick;
+        spent_q <= spent;
+      end
+    end
+  end
+
+endmodule
