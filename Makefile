@@ -1,0 +1,61 @@
+# Andalusite-GNN build and test targets
+
+BUILD ?= build
+SEED ?= 1
+TAGS ?= ci
+PYTHON ?= python3
+
+include tools/tools.mk
+
+RTL_F := rtl/gna.f
+CHECK_F := rtl/gna_checkers.f
+TB_F := dv/tb/tb.f
+
+.PHONY: ci lint elab test test-all unit formal synth clean
+
+ci: lint elab formal test
+
+# Verilator and slang on the shipped design, checkers included
+lint:
+	@echo "lint: verilator -Wall"
+	verilator --lint-only -Wall -Wno-fatal --top-module gna_top rtl/lint/waivers.vlt -f $(RTL_F) -f $(CHECK_F) 2>&1 | tee $(BUILD)/lint-verilator.log; \
+	  ! grep -q '^%\(Warning\|Error\)' $(BUILD)/lint-verilator.log
+	@echo "lint: slang"
+	slang --top gna_top -f $(RTL_F) -f $(CHECK_F)
+
+$(BUILD):
+	mkdir -p $(BUILD)
+
+lint elab test unit formal: | $(BUILD)
+
+# Synthesis read of the whole design
+elab:
+	@echo "elab: synthesis lint of gna_top"
+	$(ELAB_CMD) 2>&1 | tee $(BUILD)/elab.log
+
+$(BUILD)/tb.f: $(RTL_F) $(CHECK_F) $(TB_F) | $(BUILD)
+	( echo "-f $(abspath $(RTL_F))"; echo "-f $(abspath $(CHECK_F))"; \
+	  sed 's#^\([^-+#]\)#$(CURDIR)/\1#' $(TB_F) ) > $@
+
+# Self-checking tests of the fast set
+test: $(BUILD)/tb.f unit
+	SIM_CMD="$(SIM_CMD_PREFIX)" $(PYTHON) dv/run_tests.py --tag $(TAGS) --build $(BUILD)/tests
+
+# Every defined case
+test-all: $(BUILD)/tb.f
+	SIM_CMD="$(SIM_CMD_PREFIX)" $(PYTHON) dv/run_tests.py --all --build $(BUILD)/tests
+
+# Unit testbench of the memory interface
+unit:
+	$(call sim_run,dv/unit/mem/mem.f,gna_mem_tb,$(SEED))
+
+# Proofs at small sizes
+formal:
+	cd formal/abc && sby -f abc.sby -d $(CURDIR)/$(BUILD)/formal/abc
+
+# Full-size synthesis and timing, see tools/README.rst
+synth: | $(BUILD)
+	@$(SYNTH_CMD)
+
+clean:
+	rm -rf $(BUILD)

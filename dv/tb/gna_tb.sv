@@ -1,0 +1,556 @@
+// Top-level testbench
+
+module gna_tb;
+
+  import gna_pkg::AddrWidth;
+  import gna_pkg::AxiIdWidth;
+  import gna_pkg::BeatWidth;
+  import gna_pkg::BeatBytes;
+  import gna_pkg::ApbAddrWidth;
+  import gna_pkg::ApbDataWidth;
+  import gna_tb_pkg::*;
+
+  localparam longint unsigned DefaultMaxCycles = 2_000_000;
+  localparam int unsigned StartupResetCycles = 8;
+  localparam logic [ApbAddrWidth-1:0] CtrlOffset = 12'h004;
+  localparam int unsigned ClearCountersBit = 3;
+  localparam int unsigned MaxLatency = 1_000_000;
+
+  logic clk;
+  logic rst_ni;
+  logic test_mode;
+  logic irq;
+
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [ApbAddrWidth-1:0] paddr;
+  logic [ApbDataWidth-1:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic pready;
+  logic [ApbDataWidth-1:0] prdata;
+  logic pslverr;
+
+  logic [AxiIdWidth-1:0] arid;
+  logic [AddrWidth-1:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic [3:0] arcache;
+  logic [2:0] arprot;
+  logic arvalid;
+  logic arready;
+  logic [AxiIdWidth-1:0] rid;
+  logic [BeatWidth-1:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+  logic rvalid;
+  logic rready;
+  logic [AxiIdWidth-1:0] awid;
+  logic [AddrWidth-1:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic [3:0] awcache;
+  logic [2:0] awprot;
+  logic awvalid;
+  logic awready;
+  logic [BeatWidth-1:0] wdata;
+  logic [BeatBytes-1:0] wstrb;
+  logic wlast;
+  logic wvalid;
+  logic wready;
+  logic [AxiIdWidth-1:0] bid;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic bready;
+
+  int unsigned irq_rises;
+
+  // Clock
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  gna_top u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_ni),
+      .test_mode_i    (test_mode),
+      .irq_o          (irq),
+      .psel_i         (psel),
+      .penable_i      (penable),
+      .pwrite_i       (pwrite),
+      .paddr_i        (paddr),
+      .pwdata_i       (pwdata),
+      .pstrb_i        (pstrb),
+      .pprot_i        (pprot),
+      .pready_o       (pready),
+      .prdata_o       (prdata),
+      .pslverr_o      (pslverr),
+      .m_axi_arid_o   (arid),
+      .m_axi_araddr_o (araddr),
+      .m_axi_arlen_o  (arlen),
+      .m_axi_arsize_o (arsize),
+      .m_axi_arburst_o(arburst),
+      .m_axi_arcache_o(arcache),
+      .m_axi_arprot_o (arprot),
+      .m_axi_arvalid_o(arvalid),
+      .m_axi_arready_i(arready),
+      .m_axi_rid_i    (rid),
+      .m_axi_rdata_i  (rdata),
+      .m_axi_rresp_i  (rresp),
+      .m_axi_rlast_i  (rlast),
+      .m_axi_rvalid_i (rvalid),
+      .m_axi_rready_o (rready),
+      .m_axi_awid_o   (awid),
+      .m_axi_awaddr_o (awaddr),
+      .m_axi_awlen_o  (awlen),
+      .m_axi_awsize_o (awsize),
+      .m_axi_awburst_o(awburst),
+      .m_axi_awcache_o(awcache),
+      .m_axi_awprot_o (awprot),
+      .m_axi_awvalid_o(awvalid),
+      .m_axi_awready_i(awready),
+      .m_axi_wdata_o  (wdata),
+      .m_axi_wstrb_o  (wstrb),
+      .m_axi_wlast_o  (wlast),
+      .m_axi_wvalid_o (wvalid),
+      .m_axi_wready_i (wready),
+      .m_axi_bid_i    (bid),
+      .m_axi_bresp_i  (bresp),
+      .m_axi_bvalid_i (bvalid),
+      .m_axi_bready_o (bready)
+  );
+
+  gna_tb_axi_mem u_mem (
+      .clk_i    (clk),
+      .rst_ni   (rst_ni),
+      .arid_i   (arid),
+      .araddr_i (araddr),
+      .arlen_i  (arlen),
+      .arvalid_i(arvalid),
+      .arready_o(arready),
+      .rid_o    (rid),
+      .rdata_o  (rdata),
+      .rresp_o  (rresp),
+      .rlast_o  (rlast),
+      .rvalid_o (rvalid),
+      .rready_i (rready),
+      .awid_i   (awid),
+      .awaddr_i (awaddr),
+      .awlen_i  (awlen),
+      .awvalid_i(awvalid),
+      .awready_o(awready),
+      .wdata_i  (wdata),
+      .wstrb_i  (wstrb),
+      .wvalid_i (wvalid),
+      .wready_o (wready),
+      .bid_o    (bid),
+      .bresp_o  (bresp),
+      .bvalid_o (bvalid),
+      .bready_i (bready)
+  );
+
+  gna_tb_axi_checker u_axi_checker (
+      .clk_i    (clk),
+      .rst_ni   (rst_ni),
+      .arid_i   (arid),
+      .araddr_i (araddr),
+      .arlen_i  (arlen),
+      .arsize_i (arsize),
+      .arburst_i(arburst),
+      .arcache_i(arcache),
+      .arprot_i (arprot),
+      .arvalid_i(arvalid),
+      .arready_i(arready),
+      .rid_i    (rid),
+      .rdata_i  (rdata),
+      .rresp_i  (rresp),
+      .rlast_i  (rlast),
+      .rvalid_i (rvalid),
+      .rready_i (rready),
+      .awid_i   (awid),
+      .awaddr_i (awaddr),
+      .awlen_i  (awlen),
+      .awsize_i (awsize),
+      .awburst_i(awburst),
+      .awcache_i(awcache),
+      .awprot_i (awprot),
+      .awvalid_i(awvalid),
+      .awready_i(awready),
+      .wdata_i  (wdata),
+      .wstrb_i  (wstrb),
+      .wlast_i  (wlast),
+      .wvalid_i (wvalid),
+      .wready_i (wready),
+      .bid_i    (bid),
+      .bresp_i  (bresp),
+      .bvalid_i (bvalid),
+      .bready_i (bready)
+  );
+
+  gna_tb_apb_host u_apb (
+      .clk_i    (clk),
+      .psel_o   (psel),
+      .penable_o(penable),
+      .pwrite_o (pwrite),
+      .paddr_o  (paddr),
+      .pwdata_o (pwdata),
+      .pstrb_o  (pstrb),
+      .pprot_o  (pprot),
+      .pready_i (pready),
+      .prdata_i (prdata),
+      .pslverr_i(pslverr)
+  );
+
+  gna_tb_apb_checker u_apb_checker (
+      .clk_i    (clk),
+      .rst_ni   (rst_ni),
+      .psel_i   (psel),
+      .penable_i(penable),
+      .pwrite_i (pwrite),
+      .paddr_i  (paddr),
+      .pwdata_i (pwdata),
+      .pready_i (pready),
+      .prdata_i (prdata),
+      .pslverr_i(pslverr)
+  );
+
+  gna_tb_irq_monitor u_irq (
+      .clk_i  (clk),
+      .rst_ni (rst_ni),
+      .irq_i  (irq),
+      .rises_o(irq_rises)
+  );
+
+  // Port counts since the last reset or counter clear
+  longint unsigned cycles;
+  longint unsigned read_busy;
+  longint unsigned read_beats;
+  longint unsigned write_beats;
+  longint unsigned max_cycles;
+
+  initial begin
+    cycles = 0;
+    read_busy = 0;
+    read_beats = 0;
+    write_beats = 0;
+  end
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (rvalid === 1'b1 && rready === 1'b1) begin
+      read_busy  <= read_busy + 1;
+      read_beats <= read_beats + 1;
+    end
+    if (wvalid === 1'b1 && wready === 1'b1) write_beats <= write_beats + 1;
+  end
+
+  // Cycle watchdog
+  always @(posedge clk) begin
+    if (cycles >= max_cycles && !finished) begin
+      tb_error($sformatf("watchdog: no end after %0d cycles", max_cycles));
+      tb_finish();
+    end
+  end
+
+  longint unsigned base_cycles;
+  longint unsigned base_read_busy;
+  longint unsigned base_read_beats;
+  longint unsigned base_write_beats;
+
+  function automatic void restart_counts();
+    base_cycles = cycles;
+    base_read_busy = read_busy;
+    base_read_beats = read_beats;
+    base_write_beats = write_beats;
+  endfunction
+
+  // Reset pulse, returning in time for an access in the first cycle after reset
+  task automatic pulse_reset(int unsigned length);
+    @(posedge clk);
+    rst_ni <= 1'b0;
+    repeat (length) @(posedge clk);
+    rst_ni <= 1'b1;
+    @(posedge clk);
+    restart_counts();
+  endtask
+
+  // Wait for a masked register value
+  task automatic poll_register(input logic [ApbAddrWidth-1:0] offset,
+                               input logic [ApbDataWidth-1:0] value,
+                               input logic [ApbDataWidth-1:0] mask, input longint unsigned timeout,
+                               output bit matched, output logic [ApbDataWidth-1:0] seen);
+    longint unsigned start;
+    start   = cycles;
+    matched = 1'b0;
+    do begin
+      u_apb.read(offset, seen);
+      matched = (seen & mask) === (value & mask);
+    end while (!matched && cycles - start < timeout);
+  endtask
+
+  // Script state
+  string script_folder;
+  string script_lines[$];
+  int unsigned line_number;
+
+  function automatic void script_error(string message);
+    tb_error($sformatf("script line %0d: %s", line_number, message));
+  endfunction
+
+  // Argument kinds of each command: d decimal, h hex, s word
+  function automatic bit command_format(input string name, output string format);
+    case (name)
+      "seed", "axi_reorder", "wait_irq", "wait", "reset": format = "d";
+      "axi_rd_latency", "axi_wr_latency": format = "dd";
+      "axi_stall": format = "ddddd";
+      "load", "check": format = "s";
+      "inject_rd", "inject_wr", "apb_read": format = "hhh";
+      "apb_write": format = "hh";
+      "poll": format = "hhhd";
+      "perf": format = "sh";
+      "clear_inject", "tbcount", "end": format = "";
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  // Check the argument count and parse the numbers
+  function automatic bit parse_arguments(ref string words[$], output logic [63:0] number[1:5]);
+    string format;
+    foreach (number[i]) number[i] = '0;
+    if (!command_format(words[0], format)) begin
+      script_error($sformatf("unknown command '%s'", words[0]));
+      return 1'b0;
+    end
+    if (words.size() != format.len() + 1) begin
+      script_error($sformatf(
+                   "%s takes %0d arguments, got %0d", words[0], format.len(), words.size() - 1));
+      return 1'b0;
+    end
+    for (int i = 1; i <= format.len(); i++) begin
+      bit ok;
+      case (format.getc(
+          i - 1
+      ))
+        "d": ok = parse_decimal(words[i], number[i]);
+        "h": ok = parse_hex(words[i], number[i]);
+        default: ok = 1'b1;
+      endcase
+      if (!ok) begin
+        script_error($sformatf("%s: bad number '%s'", words[0], words[i]));
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Run one script command, flagging the end command and a line that cannot run
+  task automatic run_command(ref string words[$], output bit done, output bit bad);
+    logic [63:0] number[1:5];
+    logic [ApbAddrWidth-1:0] offset;
+    logic [ApbDataWidth-1:0] expected;
+    logic [ApbDataWidth-1:0] mask;
+    logic [ApbDataWidth-1:0] data;
+    bit matched;
+    int result;
+    done = 1'b0;
+    bad  = 1'b1;
+    if (!parse_arguments(words, number)) return;
+    offset = ApbAddrWidth'(number[1]);
+    expected = ApbDataWidth'(number[2]);
+    mask = ApbDataWidth'(number[3]);
+
+    case (words[0])
+      "seed": u_mem.set_seed(number[1]);
+
+      "axi_rd_latency", "axi_wr_latency": begin
+        if (number[1] > number[2] || number[2] > 64'(MaxLatency)) begin
+          script_error("latency must have MIN <= MAX <= 1000000");
+          return;
+        end
+        if (words[0] == "axi_rd_latency") u_mem.set_read_latency(int'(number[1]), int'(number[2]));
+        else u_mem.set_write_latency(int'(number[1]), int'(number[2]));
+      end
+
+      "axi_reorder": begin
+        if (number[1] > 1) begin
+          script_error("axi_reorder takes 0 or 1");
+          return;
+        end
+        u_mem.set_reorder(number[1][0]);
+      end
+
+      "axi_stall": begin
+        foreach (number[i]) begin
+          if (number[i] > 100) begin
+            script_error("stall percentages must be 0 to 100");
+            return;
+          end
+        end
+        u_mem.set_stalls(int'(number[1]), int'(number[2]), int'(number[3]), int'(number[4]),
+                         int'(number[5]));
+      end
+
+      "load": begin
+        u_mem.load(join_path(script_folder, words[1]), result);
+        if (result < 0) return;
+        $display("TB loaded %0d beats from %s", result, words[1]);
+      end
+
+      "inject_rd", "inject_wr": begin
+        if (number[3] > 3 || number[1] > number[2]) begin
+          script_error("injection needs LO <= HI and a response of 0 to 3");
+          return;
+        end
+        if (words[0] == "inject_rd")
+          u_mem.add_read_injection(AddrWidth'(number[1]), AddrWidth'(number[2]), number[3][1:0]);
+        else
+          u_mem.add_write_injection(AddrWidth'(number[1]), AddrWidth'(number[2]), number[3][1:0]);
+      end
+
+      "clear_inject": u_mem.clear_injections();
+
+      "apb_write": begin
+        u_apb.write(offset, expected);
+        if (offset == CtrlOffset && expected[ClearCountersBit]) restart_counts();
+      end
+
+      "apb_read": begin
+        u_apb.read(offset, data);
+        if ((data & mask) !== (expected & mask))
+          script_error($sformatf(
+                       "apb_read 0x%03h: read 0x%08h, expected 0x%08h under mask 0x%08h",
+                       offset,
+                       data,
+                       expected,
+                       mask
+                       ));
+      end
+
+      "wait_irq": begin
+        longint unsigned waited;
+        waited = 0;
+        while (irq !== 1'b1 && waited < number[1]) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (irq !== 1'b1)
+          script_error($sformatf("wait_irq: no interrupt in %0d cycles", number[1]));
+        else $display("TB interrupt after %0d cycles", waited);
+      end
+
+      "poll": begin
+        poll_register(offset, expected, mask, number[4], matched, data);
+        if (!matched)
+          script_error($sformatf(
+                       "poll 0x%03h: last read 0x%08h, expected 0x%08h under mask 0x%08h",
+                       offset,
+                       data,
+                       expected,
+                       mask
+                       ));
+      end
+
+      "wait": begin
+        for (longint unsigned i = 0; i < number[1]; i++) @(posedge clk);
+      end
+
+      "reset": begin
+        if (number[1] == 0 || number[1] > 64'(MaxLatency)) begin
+          script_error("reset takes 1 to 1000000 cycles");
+          return;
+        end
+        pulse_reset(int'(number[1]));
+      end
+
+      "check": begin
+        u_mem.compare(join_path(script_folder, words[1]), result);
+        if (result < 0) return;
+        if (result > 0) script_error($sformatf("check %s: %0d mismatches", words[1], result));
+        else $display("TB check %s matched", words[1]);
+      end
+
+      "perf": begin
+        u_apb.read(ApbAddrWidth'(number[2]), data);
+        $display("PERF %s %0d", words[1], data);
+      end
+
+      "tbcount": begin
+        $display("TBCOUNT rd_busy %0d", read_busy - base_read_busy);
+        $display("TBCOUNT rd_beats %0d", read_beats - base_read_beats);
+        $display("TBCOUNT wr_beats %0d", write_beats - base_write_beats);
+        $display("TBCOUNT cycles %0d", cycles - base_cycles);
+      end
+
+      "end": done = 1'b1;
+    endcase
+    bad = 1'b0;
+  endtask
+
+  function automatic string join_words(ref string words[$]);
+    string text;
+    text = words[0];
+    for (int i = 1; i < words.size(); i++) text = {text, " ", words[i]};
+    return text;
+  endfunction
+
+  // Read the whole script before running it
+  function automatic bit read_script(string path);
+    int handle;
+    string text;
+    handle = $fopen(path, "r");
+    if (handle == 0) return 1'b0;
+    while (read_line(handle, text)) script_lines.push_back(text);
+    $fclose(handle);
+    return 1'b1;
+  endfunction
+
+  initial begin
+    string script_path;
+    bit done;
+    bit bad;
+
+    rst_ni = 1'b0;
+    test_mode = $test$plusargs("TEST_MODE") != 0;
+    line_number = 0;
+    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = DefaultMaxCycles;
+
+    // Hold reset from time zero
+    repeat (StartupResetCycles) @(posedge clk);
+    rst_ni <= 1'b1;
+    @(posedge clk);
+    restart_counts();
+
+    if (!$value$plusargs("SCRIPT=%s", script_path)) begin
+      tb_error("no +SCRIPT=path given");
+      tb_finish();
+    end else if (!read_script(script_path)) begin
+      tb_error($sformatf("cannot open script %s", script_path));
+      tb_finish();
+    end else begin
+      script_folder = folder_of(script_path);
+      $display("TB script %s, watchdog at %0d cycles", script_path, max_cycles);
+      done = 1'b0;
+      foreach (script_lines[i]) begin
+        string words[$];
+        line_number = i + 1;
+        split_words(script_lines[i], words);
+        if (words.size() == 0) continue;
+        $display("TB line %0d at cycle %0d: %s", line_number, cycles, join_words(words));
+        run_command(words, done, bad);
+
+        // Stop on a line that cannot run
+        if (bad) tb_finish();
+        if (done) break;
+      end
+      if (!done) tb_error("script ended without 'end'");
+      $display("TB interrupts seen %0d, errors %0d", irq_rises, error_count);
+      tb_finish();
+    end
+  end
+
+endmodule

@@ -1,0 +1,88 @@
+// APB4 host
+
+module gna_tb_apb_host
+  import gna_pkg::ApbAddrWidth;
+  import gna_pkg::ApbDataWidth;
+  import gna_tb_pkg::*;
+(
+    input  logic                    clk_i,
+    output logic                    psel_o,
+    output logic                    penable_o,
+    output logic                    pwrite_o,
+    output logic [ApbAddrWidth-1:0] paddr_o,
+    output logic [ApbDataWidth-1:0] pwdata_o,
+    output logic [             3:0] pstrb_o,
+    output logic [             2:0] pprot_o,
+    input  logic                    pready_i,
+    input  logic [ApbDataWidth-1:0] prdata_i,
+    input  logic                    pslverr_i
+);
+
+  // Access phases allowed before the host gives up
+  localparam int unsigned ReadyLimit = 16;
+
+  initial begin
+    psel_o = 1'b0;
+    penable_o = 1'b0;
+    pwrite_o = 1'b0;
+    paddr_o = '0;
+    pwdata_o = '0;
+    pstrb_o = '0;
+    pprot_o = '0;
+  end
+
+  // Register offsets of the block
+  function automatic bit listed(logic [ApbAddrWidth-1:0] offset);
+    if (offset[1:0] != 2'b00) return 1'b0;
+    if (offset <= 12'h034 || offset == 12'h040 || offset == 12'h044) return 1'b1;
+    return offset >= 12'h100 && offset <= 12'h138;
+  endfunction
+
+  // Run one transfer and check its completion
+  task automatic transfer(input bit write, input logic [ApbAddrWidth-1:0] offset,
+                          input logic [ApbDataWidth-1:0] wdata,
+                          output logic [ApbDataWidth-1:0] rdata);
+    int unsigned waits;
+    string kind;
+    kind = write ? "write" : "read";
+
+    // Drive the setup phase
+    @(posedge clk_i);
+    psel_o <= 1'b1;
+    penable_o <= 1'b0;
+    pwrite_o <= write;
+    paddr_o <= offset;
+    pwdata_o <= write ? wdata : '0;
+    pstrb_o <= write ? 4'hF : 4'h0;
+    pprot_o <= 3'b000;
+
+    // Hold the access phase until pready
+    @(posedge clk_i);
+    penable_o <= 1'b1;
+    waits = 0;
+    do begin
+      @(posedge clk_i);
+      waits++;
+    end while (pready_i !== 1'b1 && waits < ReadyLimit);
+    rdata = prdata_i;
+
+    if (pready_i !== 1'b1) tb_error($sformatf("APB %s 0x%03h got no pready", kind, offset));
+    else if (pslverr_i !== !listed(offset))
+      tb_error($sformatf("APB %s 0x%03h pslverr %b", kind, offset, pslverr_i));
+    else if (!write && !listed(offset) && rdata !== '0)
+      tb_error($sformatf("APB read 0x%03h of an unlisted offset returned 0x%08h", offset, rdata));
+
+    psel_o <= 1'b0;
+    penable_o <= 1'b0;
+  endtask
+
+  task automatic write(input logic [ApbAddrWidth-1:0] offset, input logic [ApbDataWidth-1:0] data);
+    logic [ApbDataWidth-1:0] unused_rdata;
+    transfer(1'b1, offset, data, unused_rdata);
+  endtask
+
+  task automatic read(input logic [ApbAddrWidth-1:0] offset, output logic [ApbDataWidth-1:0] data);
+    transfer(1'b0, offset, '0, data);
+  endtask
+
+endmodule
