@@ -1,0 +1,55 @@
+# Commands of the simulator, synthesis, layout and equivalence tools
+#
+# Everything that names these tools stays in this folder, so a change of
+# tools touches only tools/.
+
+SIM_TOOL ?= poppy
+SYNTH_TOOL ?= gatesyn
+PNR_TOOL ?= laypnr
+EQ_TOOL ?= eqcheck
+
+# Compile and run one simulation: $(call sim_run,FILELIST,TOP,SEED)
+sim_run = $(SIM_TOOL) sim -f $(1) --top $(2) --seed $(3) --cache $(BUILD)/sim-cache
+
+# Prefix that the test runner completes with plusargs
+SIM_CMD_PREFIX = $(SIM_TOOL) sim -f $(abspath $(BUILD)/tb.f) --top gna_tb --cache $(abspath $(BUILD)/sim-cache)
+
+# Random start state for the design under test
+SIM_RANDOM_STATE = --two-state=random:$(SEED) --two-state-module gna_top
+
+# Synthesis lint: no latches, loops, undriven or multiply driven nets
+ELAB_CMD = $(SYNTH_TOOL) lint --top gna_top --rules chip --no-latches --blackbox gna_clock_gate -f rtl/gna.f
+
+# Full-size synthesis and timing at the slow corner, in ps. Each top in
+# SYNTH_TOPS is built alone; gna_top keeps the units of SYNTH_UNITS apart.
+SYNTH_UNITS ?= gna_cmd gna_mem gna_edge gna_sched gna_gather gna_simd gna_abc gna_comb
+SYNTH_TOPS ?= $(SYNTH_UNITS)
+SYNTH_FILES ?= rtl/gna.f
+SYNTH_SDC ?= syn/gna_top.sdc
+SYNTH_DIR ?= $(BUILD)/synth
+SYNTH_THREADS ?= $(shell nproc)
+SYNTH_PLATFORM ?= $(FLOW_HOME)/platforms/asap7
+SYNTH_SLOW_LIBS = $(addprefix $(SYNTH_PLATFORM)/lib/NLDM/asap7sc7p5t_, \
+  SEQ_RVT_SS_nldm_220123.lib AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+  OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_MACRO_LIBS = $(sort $(wildcard $(SYNTH_PLATFORM)/lib/NLDM/fakeram7_*.lib \
+  $(SYNTH_PLATFORM)/lib/NLDM/fakeregfile_*.lib))
+SYNTH_LEFS = $(SYNTH_PLATFORM)/lef/asap7_tech_1x_201209.lef \
+  $(SYNTH_PLATFORM)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+  $(sort $(wildcard $(SYNTH_PLATFORM)/lef/fakeram7_*.lef $(SYNTH_PLATFORM)/lef/fakeregfile_*.lef))
+SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF*
+synth_run = $(SYNTH_TOOL) tools/synth.tcl top=$(1) files=$(SYNTH_FILES) sdc=$(SYNTH_SDC) \
+  out=$(SYNTH_DIR)/$(1) threads=$(SYNTH_THREADS) defines=GNA_ASAP7 "units=$(SYNTH_UNITS)" \
+  "libs=$(SYNTH_SLOW_LIBS) $(SYNTH_MACRO_LIBS)" "lefs=$(SYNTH_LEFS)" "dont_use=$(SYNTH_DONT_USE)"
+SYNTH_CMD = for top in $(SYNTH_TOPS); do \
+    mkdir -p $(SYNTH_DIR)/$$top && echo "synth: $$top, log in $(SYNTH_DIR)/$$top/synth.log" && \
+    if $(call synth_run,$$top) > $(SYNTH_DIR)/$$top/synth.log 2>&1; then \
+      grep -E '^synth:|FLOW-04[024]' $(SYNTH_DIR)/$$top/synth.log; \
+    else \
+      tail -n 20 $(SYNTH_DIR)/$$top/synth.log; exit 1; \
+    fi; \
+  done; \
+  tclsh tools/synth_summary.tcl $(SYNTH_DIR) $(SYNTH_TOPS)
+
+# Routed-netlist equivalence
+EQ_CMD = $(EQ_TOOL) --config
