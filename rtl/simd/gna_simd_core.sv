@@ -1,0 +1,405 @@
+// SIMD aggregation core
+
+module gna_simd_core
+  import gna_pkg::*;
+#(
+    parameter int unsigned GroupLanes = 16,
+    localparam int unsigned LaneGroups = LanesPerCore / GroupLanes,
+    localparam int unsigned LaneCountWidth = $clog2(LanesPerCore + 1)
+) (
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       flush_i,
+    input agg_op_e                    agg_op_i,
+    input logic    [FeatureWidth-1:0] features_i,
+
+    // Work unit opened in a slot
+    input logic                           open_i,
+    input logic      [  AccSlotWidth-1:0] open_slot_i,
+    input logic      [ ExpBeatsWidth-1:0] open_beats_i,
+    input logic      [               2:0] open_blocks_i,
+    input logic      [  SegmentWidth-1:0] open_segment_i,
+    input logic      [               3:0] open_zero_i,
+    input logic      [   DegreeWidth-1:0] open_degree_i,
+    input logic                           open_split_i,
+    input logic      [SplitSlotWidth-1:0] open_split_slot_i,
+    input logic                           open_abc_bank_i,
+    input abc_addr_t                      open_abc_addr_i,
+
+    // Feature beat
+    input logic                     beat_valid_i,
+    input logic  [AccSlotWidth-1:0] beat_slot_i,
+    input logic  [             1:0] beat_block_i,
+    input coef_t                    beat_coef_i,
+    input beat_t                    beat_data_i,
+
+    // Blocks of completed slots
+    output logic                                         drain_valid_o,
+    output logic                                         drain_split_o,
+    input  logic                                         drain_ack_i,
+    output logic      [  AccSlotWidth-1:0]               drain_slot_o,
+    output logic      [               1:0]               drain_block_o,
+    output logic                                         drain_last_o,
+    output logic      [  LanesPerCore-1:0][AccWidth-1:0] drain_data_o,
+    output logic                                         drain_contrib_o,
+    output logic                                         drain_zero_o,
+    output logic      [    LaneGroups-1:0]               drain_groups_o,
+    output logic      [               2:0]               drain_blocks_o,
+    output logic      [  SegmentWidth-1:0]               drain_segment_o,
+    output logic      [   DegreeWidth-1:0]               drain_degree_o,
+    output logic      [SplitSlotWidth-1:0]               drain_split_slot_o,
+    output logic                                         drain_abc_bank_o,
+    output abc_addr_t                                    drain_abc_addr_o,
+
+    // Slot release
+    input  logic                    release_i,
+    input  logic [AccSlotWidth-1:0] release_slot_i,
+    output logic                    free_valid_o,
+    output logic [AccSlotWidth-1:0] free_slot_o,
+
+    // Status
+    output logic [LaneCountWidth-1:0] lanes_o,
+    output logic                      idle_o
+);
+
+  localparam int unsigned ProductWidth = 8 + CoefWidth;
+  localparam logic [AccSlotWidth-1:0] LastSlot = AccSlotWidth'(AccSlots - 1);
+
+  typedef logic signed [AccWidth-1:0] acc_t;
+  typedef logic signed [ProductWidth-1:0] product_t;
+  typedef logic signed [2*8-1:0] part_t;
+
+  // Slot state
+  logic      [    AccSlots-1:0]                                         active_q;
+  logic      [    AccSlots-1:0]                                         done_q;
+  logic      [    AccSlots-1:0]                                         pending_q;
+  logic      [    AccSlots-1:0][   ExpBeatsWidth-1:0]                   count_q;
+  logic      [    AccSlots-1:0][   ExpBeatsWidth-1:0]                   expected_q;
+  logic      [    AccSlots-1:0][BlocksPerSegment-1:0]                   contrib_q;
+  logic      [    AccSlots-1:0][                 2:0]                   blocks_q;
+  logic      [    AccSlots-1:0][    SegmentWidth-1:0]                   segment_q;
+  logic      [    AccSlots-1:0][                 3:0]                   zero_q;
+  logic      [    AccSlots-1:0][     DegreeWidth-1:0]                   degree_q;
+  logic      [    AccSlots-1:0]                                         split_q;
+  logic      [    AccSlots-1:0][  SplitSlotWidth-1:0]                   split_slot_q;
+  logic      [    AccSlots-1:0]                                         abc_bank_q;
+  abc_addr_t [    AccSlots-1:0]                                         abc_addr_q;
+
+  // Keep the accumulators in registers, because the drain reads one block while beats
+  // update others in the same cycle, which a two-port RAM cannot serve.
+  acc_t      [    AccSlots-1:0][BlocksPerSegment-1:0][LanesPerCore-1:0] acc_q;
+
+  // Beat pipeline
+  logic                                                                 beat_valid_q;
+  logic      [AccSlotWidth-1:0]                                         beat_slot_q;
+  logic      [             1:0]                                         beat_block_q;
+  coef_t                                                                beat_coef_q;
+  logic      [LanesPerCore-1:0][                 7:0]                   beat_data_q;
+  logic      [  LaneGroups-1:0]                                         beat_groups;
+  logic      [  LaneGroups-1:0]                                         beat_groups_q;
+  logic                                                                 part_valid_q;
+  logic      [AccSlotWidth-1:0]                                         part_slot_q;
+  logic      [             1:0]                                         part_block_q;
+  logic      [  LaneGroups-1:0]                                         part_groups_q;
+  part_t     [LanesPerCore-1:0]                                         part_low_q;
+  part_t     [LanesPerCore-1:0]                                         part_high_q;
+  logic                                                                 read_forward;
+  logic                                                                 add_valid_q;
+  logic      [AccSlotWidth-1:0]                                         add_slot_q;
+  logic      [             1:0]                                         add_block_q;
+  logic      [  LaneGroups-1:0]                                         add_groups_q;
+  logic                                                                 add_first_q;
+  product_t  [LanesPerCore-1:0]                                         product_q;
+  acc_t      [LanesPerCore-1:0]                                         add_old_q;
+  logic                                                                 add_en;
+  logic                                                                 add_done;
+  acc_t      [LanesPerCore-1:0]                                         add_sum;
+
+  // Drain
+  logic                                                                 drain_active_q;
+  logic      [AccSlotWidth-1:0]                                         drain_slot_q;
+  logic      [             1:0]                                         drain_block_q;
+  logic      [AccSlotWidth-1:0]                                         drain_turn_q;
+  logic      [AccSlotWidth-1:0]                                         drain_pick;
+  logic      [AccSlotWidth-1:0]                                         drain_slot;
+  logic                                                                 drain_take;
+  logic                                                                 free_take;
+  logic      [    AccSlots-1:0]                                         free_clear;
+  logic      [    AccSlots-1:0]                                         free_set;
+
+  // Register the incoming beat
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      beat_valid_q <= 1'b0;
+    end else begin
+      beat_valid_q <= beat_valid_i;
+    end
+  end
+
+  gna_simd_lanes #(
+      .GroupLanes(GroupLanes)
+  ) u_beat_lanes (
+      .features_i(features_i),
+      .segment_i (segment_q[beat_slot_i]),
+      .block_i   (beat_block_i),
+      .groups_o  (beat_groups)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (beat_valid_i) begin
+      beat_slot_q   <= beat_slot_i;
+      beat_block_q  <= beat_block_i;
+      beat_coef_q   <= beat_coef_i;
+      beat_groups_q <= beat_groups;
+    end
+  end
+
+  for (genvar group = 0; group < LaneGroups; group++) begin : g_beat
+    always_ff @(posedge clk_i) begin
+      if (beat_valid_i && beat_groups[group]) begin
+        beat_data_q[group*GroupLanes+:GroupLanes] <=
+            beat_data_i[BeatWidth/LaneGroups*group+:BeatWidth/LaneGroups];
+      end
+    end
+  end
+
+  // Multiply features by the two coefficient bytes
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      part_valid_q <= 1'b0;
+    end else begin
+      part_valid_q <= beat_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_valid_q) begin
+      part_slot_q   <= beat_slot_q;
+      part_block_q  <= beat_block_q;
+      part_groups_q <= beat_groups_q;
+    end
+  end
+
+  for (genvar lane = 0; lane < LanesPerCore; lane++) begin : g_part
+    always_ff @(posedge clk_i) begin
+      if (beat_valid_q && beat_groups_q[lane/GroupLanes]) begin
+        part_low_q[lane] <= part_t'($signed(beat_data_q[lane])) * part_t'(beat_coef_q[7:0]);
+        part_high_q[lane] <= part_t'($signed(
+            beat_data_q[lane]
+        )) * part_t'($signed(
+            beat_coef_q[CoefWidth-1:8]
+        ));
+      end
+    end
+  end
+
+  // Sum the product and read the accumulator. A beat right behind another to the same block
+  // takes the sum being written instead of the stale register.
+  assign read_forward = add_en && (add_slot_q == part_slot_q) && (add_block_q == part_block_q);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      add_valid_q <= 1'b0;
+    end else begin
+      add_valid_q <= part_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (part_valid_q) begin
+      add_slot_q   <= part_slot_q;
+      add_block_q  <= part_block_q;
+      add_groups_q <= part_groups_q;
+      add_first_q  <= !read_forward && !contrib_q[part_slot_q][part_block_q];
+    end
+  end
+
+  for (genvar lane = 0; lane < LanesPerCore; lane++) begin : g_read
+    always_ff @(posedge clk_i) begin
+      if (part_valid_q && part_groups_q[lane/GroupLanes]) begin
+        product_q[lane] <= product_t'(part_low_q[lane]) + (product_t'(part_high_q[lane]) <<< 8);
+        add_old_q[lane] <= read_forward ? add_sum[lane] : acc_q[part_slot_q][part_block_q][lane];
+      end
+    end
+  end
+
+  // Add or max into the slot block
+  assign add_en   = add_valid_q && active_q[add_slot_q];
+  assign add_done = (count_q[add_slot_q] + 1'b1) == expected_q[add_slot_q];
+
+  for (genvar lane = 0; lane < LanesPerCore; lane++) begin : g_add
+    acc_t product;
+    assign product = acc_t'(product_q[lane]);
+
+    always_comb begin
+      if (add_first_q) begin
+        add_sum[lane] = product;
+      end else if (agg_op_i == AGG_MAX) begin
+        add_sum[lane] = (product > add_old_q[lane]) ? product : add_old_q[lane];
+      end else begin
+        add_sum[lane] = add_old_q[lane] + product;
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < AccSlots; slot++) begin : g_acc_slot
+    for (genvar block = 0; block < BlocksPerSegment; block++) begin : g_acc_block
+      for (genvar group = 0; group < LaneGroups; group++) begin : g_acc_group
+        always_ff @(posedge clk_i) begin
+          if (add_en && add_slot_q == AccSlotWidth'(slot) && add_block_q == 2'(block)
+              && add_groups_q[group]) begin
+            acc_q[slot][block][group*GroupLanes+:GroupLanes] <=
+                add_sum[group*GroupLanes+:GroupLanes];
+          end
+        end
+      end
+    end
+  end
+
+  // Track opens, beat counts and completion
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      active_q  <= '0;
+      done_q    <= '0;
+      count_q   <= '0;
+      contrib_q <= '0;
+    end else begin
+      if (add_en) begin
+        count_q[add_slot_q] <= count_q[add_slot_q] + 1'b1;
+        contrib_q[add_slot_q][add_block_q] <= 1'b1;
+        if (add_done) begin
+          active_q[add_slot_q] <= 1'b0;
+          done_q[add_slot_q]   <= 1'b1;
+        end
+      end
+      if (drain_take && drain_last_o) begin
+        done_q[drain_slot] <= 1'b0;
+      end
+      if (open_i) begin
+        active_q[open_slot_i]  <= (open_beats_i != '0);
+        done_q[open_slot_i]    <= (open_beats_i == '0);
+        count_q[open_slot_i]   <= '0;
+        contrib_q[open_slot_i] <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (open_i) begin
+      expected_q[open_slot_i]   <= open_beats_i;
+      blocks_q[open_slot_i]     <= open_blocks_i;
+      segment_q[open_slot_i]    <= open_segment_i;
+      zero_q[open_slot_i]       <= open_zero_i;
+      degree_q[open_slot_i]     <= open_degree_i;
+      split_q[open_slot_i]      <= open_split_i;
+      split_slot_q[open_slot_i] <= open_split_slot_i;
+      abc_bank_q[open_slot_i]   <= open_abc_bank_i;
+      abc_addr_q[open_slot_i]   <= open_abc_addr_i;
+    end
+  end
+
+  // Pick the next completed slot after the last one drained
+  always_comb begin
+    logic [AccSlotWidth-1:0] index;
+    logic                    found;
+    drain_pick = drain_turn_q;
+    index      = drain_turn_q;
+    found      = 1'b0;
+    for (int unsigned step = 0; step < AccSlots; step++) begin
+      index = (index == LastSlot) ? '0 : index + 1'b1;
+      if (!found && done_q[index]) begin
+        drain_pick = index;
+        found      = 1'b1;
+      end
+    end
+  end
+
+  assign drain_slot         = drain_active_q ? drain_slot_q : drain_pick;
+  assign drain_valid_o      = drain_active_q || (done_q != '0);
+  assign drain_split_o      = split_q[drain_slot];
+  assign drain_slot_o       = drain_slot;
+  assign drain_block_o      = drain_block_q;
+  assign drain_last_o       = (3'(drain_block_q) + 3'd1) >= blocks_q[drain_slot];
+  assign drain_data_o       = acc_q[drain_slot][drain_block_q];
+  assign drain_contrib_o    = contrib_q[drain_slot][drain_block_q];
+  assign drain_zero_o       = zero_q[drain_slot][drain_block_q];
+  assign drain_blocks_o     = blocks_q[drain_slot];
+  assign drain_segment_o    = segment_q[drain_slot];
+  assign drain_degree_o     = degree_q[drain_slot];
+  assign drain_split_slot_o = split_slot_q[drain_slot];
+  assign drain_abc_bank_o   = abc_bank_q[drain_slot];
+  assign drain_abc_addr_o   = abc_addr_q[drain_slot];
+  assign drain_take         = drain_valid_o && drain_ack_i;
+
+  gna_simd_lanes #(
+      .GroupLanes(GroupLanes)
+  ) u_drain_lanes (
+      .features_i(features_i),
+      .segment_i (segment_q[drain_slot]),
+      .block_i   (drain_block_q),
+      .groups_o  (drain_groups_o)
+  );
+
+  // Step through the blocks of the slot being drained
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      drain_active_q <= 1'b0;
+      drain_slot_q   <= '0;
+      drain_block_q  <= '0;
+      drain_turn_q   <= LastSlot;
+    end else if (drain_take) begin
+      if (drain_last_o) begin
+        drain_active_q <= 1'b0;
+        drain_block_q  <= '0;
+        drain_turn_q   <= drain_slot;
+      end else begin
+        drain_active_q <= 1'b1;
+        drain_slot_q   <= drain_slot;
+        drain_block_q  <= drain_block_q + 1'b1;
+      end
+    end
+  end
+
+  // Free chunks once drained and whole units once written, one slot per cycle
+  always_comb begin
+    free_set = '0;
+    if (drain_take && drain_last_o && drain_split_o) begin
+      free_set[drain_slot] = 1'b1;
+    end
+    if (release_i) begin
+      free_set[release_slot_i] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    free_slot_o = '0;
+    for (int slot = AccSlots - 1; slot >= 0; slot--) begin
+      if (pending_q[slot]) begin
+        free_slot_o = AccSlotWidth'(slot);
+      end
+    end
+  end
+
+  assign free_valid_o = (pending_q != '0);
+  assign free_take    = free_valid_o;
+
+  always_comb begin
+    free_clear = '0;
+    free_clear[free_slot_o] = free_take;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      pending_q <= '0;
+    end else begin
+      pending_q <= (pending_q & ~free_clear) | free_set;
+    end
+  end
+
+  // Report lanes that accumulated and whether anything is held
+  assign lanes_o = add_en ? LaneCountWidth'(GroupLanes * $countones(add_groups_q)) : '0;
+
+  assign idle_o = (active_q == '0) && (done_q == '0) && (pending_q == '0) && !beat_valid_q
+      && !part_valid_q && !add_valid_q;
+
+endmodule
