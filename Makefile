@@ -33,9 +33,10 @@ elab:
 	@echo "elab: synthesis lint of gna_top"
 	$(ELAB_CMD) 2>&1 | tee $(BUILD)/elab.log
 
-$(BUILD)/tb.f: $(RTL_F) $(CHECK_F) $(TB_F) | $(BUILD)
-	( echo "-f $(abspath $(RTL_F))"; echo "-f $(abspath $(CHECK_F))"; \
-	  sed 's#^\([^-+#]\)#$(CURDIR)/\1#' $(TB_F) ) > $@
+$(BUILD)/tb.f: FORCE | $(BUILD)
+	$(PYTHON) dv/flatten_filelist.py $(RTL_F) $(CHECK_F) $(TB_F) > $@
+
+FORCE:
 
 # Self-checking tests of the fast set
 test: $(BUILD)/tb.f unit
@@ -52,6 +53,8 @@ unit:
 # Proofs at small sizes
 formal:
 	cd formal/abc && sby -f abc.sby -d $(CURDIR)/$(BUILD)/formal/abc
+	cd formal/sched && for task in prove prove_full cover; do \
+	  sby -f sched_split.sby -d $(CURDIR)/$(BUILD)/formal/sched_$$task $$task || exit 1; done
 
 # Full-size synthesis and timing, see tools/README.rst
 synth: | $(BUILD)

@@ -30,7 +30,7 @@ module gna_fifo #(
   assign full_o = (count_q == CountWidth'(Depth));
   assign empty_o = (count_q == '0);
   assign count_o = count_q;
-  assign push = push_i && !full_o;
+  assign push = push_i && (!full_o || pop_i);
   assign pop = pop_i && !empty_o;
   assign rdata_o = data_q[rptr_q];
 

@@ -23,7 +23,7 @@ module gna_fifo_checker #(
   else $error("gna_fifo: pop while empty");
 
   count_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_o <= CountWidth'(Depth))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(count_o > CountWidth'(Depth)))
   else $error("gna_fifo: count out of range");
 
 endmodule

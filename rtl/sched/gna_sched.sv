@@ -1,0 +1,373 @@
+// Aggregation scheduler
+
+module gna_sched
+  import gna_pkg::*;
+(
+    input logic             clk_i,
+    input logic             rst_ni,
+          gna_ctrl_if.sched ctrl,
+          gna_rec_if.dst    rec,
+          gna_greq_if.src   greq,
+          gna_work_if.sched work,
+          gna_tile_if.sched tile
+);
+
+  localparam int unsigned RecSlots = 4;
+  localparam int unsigned RecSlotWidth = $clog2(RecSlots);
+  localparam int unsigned EdgeIndexWidth = $clog2(MaxSample);
+  localparam int unsigned ChunkBeatsWidth = 6;
+  localparam int unsigned ChunkIndexWidth = $clog2(MaxChunks);
+  localparam int unsigned StoreWidth = VertexWidth + 8 + BitmapWidth;
+  localparam int unsigned StoreDepth = RecSlots * MaxSample;
+  localparam int unsigned StoreAddrWidth = RecSlotWidth + EdgeIndexWidth;
+  localparam int unsigned UnitDepth = 4;
+  localparam int unsigned UnitCountWidth = $clog2(UnitDepth + 1);
+  localparam int unsigned UnitWidth = RecSlotWidth + SegmentWidth + CoreWidth + AccSlotWidth + 1
+      + ChunkIndexWidth + 1 + VertexWidth + DegreeWidth + 1 + BlocksPerSegment + CoefWidth;
+  localparam int unsigned RequestDepth = 4;
+
+  logic flush;
+  logic mean;
+  bitmap_t row_mask_q;
+
+  // Record slots
+  logic ready_valid;
+  logic [RecSlotWidth-1:0] ready_slot;
+  vertex_t [RecSlots-1:0] slot_vertex;
+  logic [RecSlots-1:0][DegreeWidth-1:0] slot_degree;
+  bitmap_t [RecSlots-1:0] slot_self_bitmap;
+  coef_t [RecSlots-1:0] slot_self_coef;
+  logic [RecSlots-1:0] slot_disperse;
+  logic [RecSlots-1:0][2:0] slot_chunks;
+  logic [RecSlots-1:0][MaxChunks-1:0][MaxSegments-1:0][ChunkBeatsWidth-1:0] slot_beats;
+  logic [RecSlots-1:0][MaxChunks-1:0][MaxSegments-1:0][BlocksPerSegment-1:0] slot_zero;
+  logic intake_busy;
+  logic opened;
+  logic release_slot;
+  logic [RecSlotWidth-1:0] release_index;
+
+  // Edge store
+  logic store_we;
+  logic [StoreAddrWidth-1:0] store_waddr;
+  logic [StoreWidth-1:0] store_wdata;
+  logic store_re;
+  logic [StoreAddrWidth-1:0] store_raddr;
+  logic [StoreWidth-1:0] store_rdata;
+
+  // Tiles
+  logic tile_head_valid;
+  logic tile_head_bank;
+  logic [TileWidth-1:0] tile_head_vertices;
+  logic tile_pop;
+  logic tile_pending;
+
+  // Split slots
+  logic split_free;
+  logic [SplitSlotWidth-1:0] split_free_slot;
+  logic split_alloc;
+  logic [2:0] split_planned;
+  logic [SplitSlots-1:0] split_allocated;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SplitSlots-1:0][2:0] split_planned_count;
+  logic [SplitSlots-1:0][2:0] split_retired_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Opened units
+  logic unit_push;
+  logic unit_pop;
+  logic unit_empty;
+  // Space is checked against the count, so the full flag stays open
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unit_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [UnitCountWidth-1:0] unit_count;
+  logic [UnitWidth-1:0] unit_wdata;
+  logic [UnitWidth-1:0] unit_rdata;
+  logic [RecSlotWidth-1:0] push_rec_slot;
+  logic [SegmentWidth-1:0] push_segment;
+  logic push_split;
+  logic [ChunkIndexWidth-1:0] push_chunk;
+  logic push_last;
+  vertex_t push_vertex;
+  logic [DegreeWidth-1:0] push_degree;
+  logic push_self;
+  logic [BlocksPerSegment-1:0] push_self_blocks;
+  coef_t push_self_coef;
+  logic [RecSlotWidth-1:0] head_rec_slot;
+  logic [SegmentWidth-1:0] head_segment;
+  logic [CoreWidth-1:0] head_core;
+  logic [AccSlotWidth-1:0] head_slot;
+  logic head_split;
+  logic [ChunkIndexWidth-1:0] head_chunk;
+  logic head_last;
+  vertex_t head_vertex;
+  logic [DegreeWidth-1:0] head_degree;
+  logic head_self;
+  logic [BlocksPerSegment-1:0] head_self_blocks;
+  coef_t head_self_coef;
+  logic [NumCores-1:0][AccSlots-1:0] acc_busy;
+  logic dispatch_pending;
+  logic issue_pending;
+
+  assign flush = ctrl.stop;
+  assign mean  = (ctrl.cfg.agg_op == AGG_MEAN);
+
+  // Blocks inside the row, set once per pass
+  always_ff @(posedge clk_i) begin
+    if (ctrl.pass_start) begin
+      for (int b = 0; b < BitmapWidth; b++) begin
+        row_mask_q[b] <= (BlockCountWidth'(b) < ctrl.cfg.blocks_per_row);
+      end
+    end
+  end
+
+  gna_sched_intake #(
+      .RecSlots(RecSlots),
+      .EdgeIndexWidth(EdgeIndexWidth),
+      .ChunkBeatsWidth(ChunkBeatsWidth),
+      .StoreWidth(StoreWidth)
+  ) u_intake (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .flush_i            (flush),
+      .self_en_i          (ctrl.cfg.self_en),
+      .mean_i             (mean),
+      .self_factor_i      (ctrl.cfg.self_factor),
+      .skip_en_i          (ctrl.cfg.skip_en),
+      .concentrated_only_i(ctrl.cfg.concentrated_only),
+      .threshold_i        (ctrl.cfg.threshold),
+      .row_mask_i         (row_mask_q),
+      .rec_valid_i        (rec.valid),
+      .rec_ready_o        (rec.ready),
+      .rec_head_i         (rec.head),
+      .rec_vertex_i       (rec.vertex),
+      .rec_degree_i       (rec.degree),
+      .rec_weight_i       (rec.weight),
+      .rec_bitmap_i       (rec.bitmap),
+      .rec_last_i         (rec.last),
+      .store_we_o         (store_we),
+      .store_waddr_o      (store_waddr),
+      .store_wdata_o      (store_wdata),
+      .ready_valid_o      (ready_valid),
+      .ready_slot_o       (ready_slot),
+      .slot_vertex_o      (slot_vertex),
+      .slot_degree_o      (slot_degree),
+      .slot_self_bitmap_o (slot_self_bitmap),
+      .slot_self_coef_o   (slot_self_coef),
+      .slot_disperse_o    (slot_disperse),
+      .slot_chunks_o      (slot_chunks),
+      .slot_beats_o       (slot_beats),
+      .slot_zero_o        (slot_zero),
+      .intake_busy_o      (intake_busy),
+      .opened_i           (opened),
+      .release_i          (release_slot),
+      .release_slot_i     (release_index)
+  );
+
+  gna_ram_1r1w #(
+      .Depth(StoreDepth),
+      .Width(StoreWidth)
+  ) u_edge_store (
+      .clk_i  (clk_i),
+      .we_i   (store_we),
+      .waddr_i(store_waddr),
+      .wdata_i(store_wdata),
+      .re_i   (store_re),
+      .raddr_i(store_raddr),
+      .rdata_o(store_rdata)
+  );
+
+  gna_sched_tile u_tile (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush),
+      .pass_start_i   (ctrl.pass_start),
+      .first_i        (ctrl.cfg.first),
+      .count_i        (ctrl.cfg.count),
+      .tile_vertices_i(ctrl.cfg.tile_vertices),
+      .open_valid_o   (tile.open_valid),
+      .open_ready_i   (tile.open_ready),
+      .open_first_o   (tile.open_first),
+      .open_vertices_o(tile.open_vertices),
+      .open_bank_i    (tile.open_bank),
+      .head_valid_o   (tile_head_valid),
+      .head_bank_o    (tile_head_bank),
+      .head_vertices_o(tile_head_vertices),
+      .head_pop_i     (tile_pop),
+      .pending_o      (tile_pending)
+  );
+
+  gna_sched_split #(
+      .Slots(SplitSlots),
+      .ChunkWidth(3)
+  ) u_split (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush),
+      .free_o         (split_free),
+      .free_slot_o    (split_free_slot),
+      .alloc_i        (split_alloc),
+      .alloc_planned_i(split_planned),
+      .retire_valid_i (work.retire_valid),
+      .retire_slot_i  (work.retire_slot),
+      .final_valid_o  (work.final_valid),
+      .final_slot_o   (work.final_slot),
+      .final_ready_i  (work.final_ready),
+      .allocated_o    (split_allocated),
+      .planned_o      (split_planned_count),
+      .retired_o      (split_retired_count)
+  );
+
+  gna_sched_dispatch #(
+      .RecSlots(RecSlots),
+      .ChunkBeatsWidth(ChunkBeatsWidth),
+      .UnitDepth(UnitDepth)
+  ) u_dispatch (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .flush_i           (flush),
+      .blocks_per_row_i  (ctrl.cfg.blocks_per_row),
+      .segments_per_row_i(ctrl.cfg.segments_per_row),
+      .self_en_i         (ctrl.cfg.self_en),
+      .ready_valid_i     (ready_valid),
+      .ready_slot_i      (ready_slot),
+      .slot_vertex_i     (slot_vertex),
+      .slot_self_bitmap_i(slot_self_bitmap),
+      .slot_self_coef_i  (slot_self_coef),
+      .slot_degree_i     (slot_degree),
+      .slot_disperse_i   (slot_disperse),
+      .slot_chunks_i     (slot_chunks),
+      .slot_beats_i      (slot_beats),
+      .slot_zero_i       (slot_zero),
+      .opened_o          (opened),
+      .tile_valid_i      (tile_head_valid),
+      .tile_bank_i       (tile_head_bank),
+      .tile_vertices_i   (tile_head_vertices),
+      .tile_pop_o        (tile_pop),
+      .split_free_i      (split_free),
+      .split_free_slot_i (split_free_slot),
+      .split_alloc_o     (split_alloc),
+      .split_planned_o   (split_planned),
+      .open_valid_o      (work.open_valid),
+      .open_ready_i      (work.open_ready),
+      .open_core_o       (work.open_core),
+      .open_slot_o       (work.open_slot),
+      .open_beats_o      (work.open_beats),
+      .open_blocks_o     (work.open_blocks),
+      .open_segment_o    (work.open_segment),
+      .open_zero_o       (work.open_zero),
+      .open_degree_o     (work.open_degree),
+      .open_split_o      (work.open_split),
+      .open_split_slot_o (work.open_split_slot),
+      .open_abc_bank_o   (work.open_abc_bank),
+      .open_abc_addr_o   (work.open_abc_addr),
+      .free_valid_i      (work.free_valid),
+      .free_slot_i       (work.free_slot),
+      .unit_push_o       (unit_push),
+      .unit_rec_slot_o   (push_rec_slot),
+      .unit_segment_o    (push_segment),
+      .unit_split_o      (push_split),
+      .unit_chunk_o      (push_chunk),
+      .unit_last_o       (push_last),
+      .unit_vertex_o     (push_vertex),
+      .unit_degree_o     (push_degree),
+      .unit_self_o       (push_self),
+      .unit_self_blocks_o(push_self_blocks),
+      .unit_self_coef_o  (push_self_coef),
+      .unit_count_i      (unit_count),
+      .acc_busy_o        (acc_busy),
+      .pending_o         (dispatch_pending)
+  );
+
+  // Opened units wait here for their requests
+  assign unit_wdata = {
+    push_rec_slot,
+    push_segment,
+    work.open_core,
+    work.open_slot,
+    push_split,
+    push_chunk,
+    push_last,
+    push_vertex,
+    push_degree,
+    push_self,
+    push_self_blocks,
+    push_self_coef
+  };
+  assign {
+    head_rec_slot,
+    head_segment,
+    head_core,
+    head_slot,
+    head_split,
+    head_chunk,
+    head_last,
+    head_vertex,
+    head_degree,
+    head_self,
+    head_self_blocks,
+    head_self_coef
+  } = unit_rdata;
+
+  gna_fifo #(
+      .Width(UnitWidth),
+      .Depth(UnitDepth)
+  ) u_unit_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush),
+      .push_i (unit_push),
+      .wdata_i(unit_wdata),
+      .full_o (unit_full),
+      .pop_i  (unit_pop),
+      .rdata_o(unit_rdata),
+      .empty_o(unit_empty),
+      .count_o(unit_count)
+  );
+
+  gna_sched_issue #(
+      .RecSlots(RecSlots),
+      .EdgeIndexWidth(EdgeIndexWidth),
+      .StoreWidth(StoreWidth),
+      .RequestDepth(RequestDepth)
+  ) u_issue (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .flush_i           (flush),
+      .row_mask_i        (row_mask_q),
+      .unit_valid_i      (!unit_empty),
+      .unit_rec_slot_i   (head_rec_slot),
+      .unit_segment_i    (head_segment),
+      .unit_core_i       (head_core),
+      .unit_slot_i       (head_slot),
+      .unit_split_i      (head_split),
+      .unit_chunk_i      (head_chunk),
+      .unit_last_i       (head_last),
+      .unit_vertex_i     (head_vertex),
+      .unit_degree_i     (head_degree),
+      .unit_self_i       (head_self),
+      .unit_self_blocks_i(head_self_blocks),
+      .unit_self_coef_i  (head_self_coef),
+      .unit_pop_o        (unit_pop),
+      .release_o         (release_slot),
+      .release_slot_o    (release_index),
+      .store_re_o        (store_re),
+      .store_raddr_o     (store_raddr),
+      .store_rdata_i     (store_rdata),
+      .greq_valid_o      (greq.valid),
+      .greq_ready_i      (greq.ready),
+      .greq_core_o       (greq.core),
+      .greq_slot_o       (greq.slot),
+      .greq_source_o     (greq.source),
+      .greq_segment_o    (greq.segment),
+      .greq_mask_o       (greq.mask),
+      .greq_coef_o       (greq.coef),
+      .pending_o         (issue_pending)
+  );
+
+  // Busy while any record, unit, split slot or undispatched tile is held
+  assign ctrl.sched_idle = !intake_busy && !dispatch_pending && unit_empty && !issue_pending
+      && (acc_busy == '0) && (split_allocated == '0) && !work.final_valid && !tile_pending;
+
+endmodule
