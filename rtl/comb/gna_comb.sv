@@ -1,0 +1,499 @@
+// Combination engine
+
+module gna_comb
+  import gna_pkg::*;
+(
+    input logic            clk_i,
+    input logic            rst_ni,
+          gna_ctrl_if.comb ctrl,
+          gna_abcr_if.comb abc,
+          gna_rd_if.client mem_rd,
+          gna_wr_if.client mem_wr
+);
+
+  localparam int unsigned Dim = ArrayDim;
+  localparam int unsigned RingBeats = WeightBufBytes / BeatBytes;
+  localparam int unsigned IndexWidth = $clog2(RingBeats);
+  localparam int unsigned StageDepth = 32;
+  localparam int unsigned StageCountWidth = $clog2(StageDepth + 1);
+  localparam int unsigned RowWidth = $clog2(Dim);
+  localparam int unsigned CountWidth = $clog2(Dim + 1);
+  localparam int unsigned ColBlockWidth = $clog2(MaxOutputs / Dim + 1);
+  localparam int unsigned ParamIndexWidth = $clog2(MaxOutputs / 16);
+  localparam int unsigned MapWidth = MaxOutputs / BlockBytes;
+  localparam int unsigned LineWidth = AddrWidth - 6;
+
+  // Pass mode
+  logic flush;
+  logic bypass;
+  logic array_mode;
+  logic bias_en;
+  logic relu_en;
+
+  assign flush      = ctrl.stop || ctrl.pass_start;
+  assign bypass     = ctrl.cfg.comb_mode == COMB_BYPASS;
+  assign array_mode = !bypass;
+  assign bias_en    = ctrl.cfg.comb_mode == COMB_ARRAY;
+  assign relu_en    = bias_en && ctrl.cfg.relu_en;
+
+  // Loader
+  logic                       param_write;
+  logic                       param_bias;
+  logic [ParamIndexWidth-1:0] param_index;
+  logic                       stage_push;
+  logic                       stage_parity;
+  logic [     IndexWidth-1:0] stage_index;
+  logic [StageCountWidth-1:0] stage_count;
+  logic                       stage_written;
+  logic                       stage_written_parity;
+  logic                       resident;
+  // The ring index wraps, so a full-buffer block advances it by zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [       IndexWidth:0] block_beats;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [  ColBlockWidth-1:0] col_blocks;
+  logic [  ColBlockWidth-1:0] blocks_ready;
+  logic                       block_release;
+  logic                       params_ready;
+  logic                       loader_idle;
+
+  gna_comb_loader #(
+      .Dim       (Dim),
+      .RingBeats (RingBeats),
+      .StageDepth(StageDepth)
+  ) u_loader (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .flush_i               (ctrl.stop),
+      .start_i               (ctrl.pass_start && array_mode),
+      .bias_en_i             (bias_en),
+      .features_i            (ctrl.cfg.features),
+      .outputs_i             (ctrl.cfg.outputs),
+      .tile_vertices_i       (ctrl.cfg.tile_vertices),
+      .count_i               (ctrl.cfg.count),
+      .weight_addr_i         (ctrl.cfg.weight_addr),
+      .bias_addr_i           (ctrl.cfg.bias_addr),
+      .scale_addr_i          (ctrl.cfg.scale_addr),
+      .req_valid_o           (mem_rd.req_valid),
+      .req_ready_i           (mem_rd.req_ready),
+      .req_addr_o            (mem_rd.req_addr),
+      .req_beats_m1_o        (mem_rd.req_beats_m1),
+      .req_tag_o             (mem_rd.req_tag),
+      .rsp_valid_i           (mem_rd.rsp_valid),
+      .rsp_tag_i             (mem_rd.rsp_tag),
+      .rsp_beat_i            (mem_rd.rsp_beat),
+      .param_write_o         (param_write),
+      .param_bias_o          (param_bias),
+      .param_index_o         (param_index),
+      .stage_push_o          (stage_push),
+      .stage_parity_o        (stage_parity),
+      .stage_index_o         (stage_index),
+      .stage_count_i         (stage_count),
+      .stage_written_i       (stage_written),
+      .stage_written_parity_i(stage_written_parity),
+      .resident_o            (resident),
+      .block_beats_o         (block_beats),
+      .col_blocks_o          (col_blocks),
+      .blocks_ready_o        (blocks_ready),
+      .block_release_i       (block_release),
+      .params_ready_o        (params_ready),
+      .idle_o                (loader_idle)
+  );
+
+  // Weight buffer
+  logic                       weight_read;
+  logic                       weight_half;
+  logic [IndexWidth-1:0]      weight_index;
+  logic [       Dim-1:0][7:0] weight_word;
+
+  gna_comb_wbuf #(
+      .Dim       (Dim),
+      .RingBeats (RingBeats),
+      .StageDepth(StageDepth)
+  ) u_wbuf (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush),
+      .push_i          (stage_push),
+      .push_parity_i   (stage_parity),
+      .push_index_i    (stage_index),
+      .push_data_i     (mem_rd.rsp_data),
+      .stage_count_o   (stage_count),
+      .written_o       (stage_written),
+      .written_parity_o(stage_written_parity),
+      .read_i          (weight_read),
+      .read_half_i     (weight_half),
+      .read_index_i    (weight_index),
+      .read_data_o     (weight_word)
+  );
+
+  // Bias and scale buffer
+  logic                                     mark;
+  logic [ColBlockWidth-1:0]                 mark_col_block;
+  logic [          Dim-1:0][          31:0] lane_bias;
+  logic [          Dim-1:0][ScaleWidth-1:0] lane_scale;
+  logic [          Dim-1:0][ShiftWidth-1:0] lane_shift;
+
+  gna_comb_param #(
+      .Dim(Dim)
+  ) u_param (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .write_i         (param_write),
+      .write_bias_i    (param_bias),
+      .write_index_i   (param_index),
+      .write_data_i    (mem_rd.rsp_data),
+      .mark_i          (mark),
+      .mark_col_block_i(mark_col_block),
+      .bias_o          (lane_bias),
+      .scale_o         (lane_scale),
+      .shift_o         (lane_shift)
+  );
+
+  // ABC prefetch for the array
+  logic                     fetch_tile_ready;
+  logic                     fetch_push;
+  logic                     sched_room;
+  logic                     fetch_rd_valid;
+  abc_addr_t                fetch_rd_addr;
+  logic                     fetch_release;
+  logic      [     Dim-1:0] row_busy;
+  logic                     reserve;
+  logic      [RowWidth-1:0] reserve_row;
+  logic                     fill;
+  logic      [RowWidth-1:0] fill_row;
+  logic                     fetch_held;
+  logic                     fetch_idle;
+
+  gna_comb_fetch #(
+      .Dim(Dim)
+  ) u_fetch (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush),
+      .enable_i       (array_mode),
+      .blocks_i       (ctrl.cfg.blocks_per_row),
+      .col_blocks_i   (col_blocks),
+      .tile_valid_i   (abc.tile_valid),
+      .tile_ready_o   (fetch_tile_ready),
+      .tile_vertices_i(abc.tile_vertices),
+      .sched_room_i   (sched_room),
+      .sched_push_o   (fetch_push),
+      .rd_valid_o     (fetch_rd_valid),
+      .rd_addr_o      (fetch_rd_addr),
+      .release_o      (fetch_release),
+      .busy_i         (row_busy),
+      .reserve_o      (reserve),
+      .reserve_row_o  (reserve_row),
+      .fill_o         (fill),
+      .fill_row_o     (fill_row),
+      .held_o         (fetch_held),
+      .idle_o         (fetch_idle)
+  );
+
+  // Vertex group scheduler
+  logic                      row0_ready;
+  logic  [              6:0] row_credit;
+  logic  [              4:0] bitmap_credit;
+  logic                      out_reserve;
+  logic  [   CountWidth-1:0] reserve_rows;
+  logic  [              3:0] reserve_bitmaps;
+  logic                      desc_push;
+  addr_t                     desc_row_addr;
+  addr_t                     desc_bitmap_addr;
+  logic  [    TileWidth-1:0] desc_offset;
+  logic  [ColBlockWidth-1:0] desc_col_block;
+  logic  [   CountWidth-1:0] desc_count;
+  logic                      desc_last_block;
+  logic                      desc_tile_last;
+  logic                      desc_room;
+  logic                      feed_valid;
+  logic                      feed_first;
+  logic                      feed_last;
+  logic  [              5:0] feed_byte;
+  logic  [   CountWidth-1:0] feed_count;
+  logic                      sched_idle;
+
+  gna_comb_sched #(
+      .Dim             (Dim),
+      .WeightIndexWidth(IndexWidth)
+  ) u_sched (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .flush_i           (flush),
+      .features_i        (ctrl.cfg.features),
+      .col_blocks_i      (col_blocks),
+      .block_beats_i     (block_beats[IndexWidth-1:0]),
+      .out_addr_i        (ctrl.cfg.out_addr),
+      .out_stride_i      (ctrl.cfg.out_stride),
+      .out_bitmap_addr_i (ctrl.cfg.out_bitmap_addr),
+      .bitmap_en_i       (ctrl.cfg.out_bitmap_en),
+      .tile_push_i       (fetch_push),
+      .tile_first_i      (abc.tile_first),
+      .tile_vertices_i   (abc.tile_vertices),
+      .tile_room_o       (sched_room),
+      .params_ready_i    (params_ready),
+      .resident_i        (resident),
+      .blocks_ready_i    (blocks_ready),
+      .block_release_o   (block_release),
+      .row0_ready_i      (row0_ready),
+      .row_credit_i      (row_credit),
+      .bitmap_credit_i   (bitmap_credit),
+      .reserve_o         (out_reserve),
+      .reserve_rows_o    (reserve_rows),
+      .reserve_bitmaps_o (reserve_bitmaps),
+      .desc_push_o       (desc_push),
+      .desc_row_addr_o   (desc_row_addr),
+      .desc_bitmap_addr_o(desc_bitmap_addr),
+      .desc_offset_o     (desc_offset),
+      .desc_col_block_o  (desc_col_block),
+      .desc_count_o      (desc_count),
+      .desc_last_block_o (desc_last_block),
+      .desc_tile_last_o  (desc_tile_last),
+      .desc_room_i       (desc_room),
+      .feed_valid_o      (feed_valid),
+      .feed_first_o      (feed_first),
+      .feed_last_o       (feed_last),
+      .feed_byte_o       (feed_byte),
+      .feed_count_o      (feed_count),
+      .weight_read_o     (weight_read),
+      .weight_half_o     (weight_half),
+      .weight_index_o    (weight_index),
+      .mark_o            (mark),
+      .mark_col_block_o  (mark_col_block),
+      .idle_o            (sched_idle)
+  );
+
+  // Skew buffers
+  logic [Dim-1:0]      row_valid;
+  logic [Dim-1:0]      row_first;
+  logic [Dim-1:0]      row_last;
+  logic [Dim-1:0][7:0] row_feature;
+  logic [Dim-1:0][7:0] col_weight;
+  logic                underrun;
+
+  gna_comb_skew #(
+      .Dim(Dim)
+  ) u_skew (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush),
+      .feed_valid_i (feed_valid),
+      .feed_first_i (feed_first),
+      .feed_last_i  (feed_last),
+      .feed_byte_i  (feed_byte),
+      .feed_count_i (feed_count),
+      .weight_i     (weight_word),
+      .reserve_i    (reserve),
+      .reserve_row_i(reserve_row),
+      .fill_i       (fill),
+      .fill_row_i   (fill_row),
+      .fill_data_i  (abc.rd_data),
+      .busy_o       (row_busy),
+      .row0_ready_o (row0_ready),
+      .underrun_o   (underrun),
+      .row_valid_o  (row_valid),
+      .row_first_o  (row_first),
+      .row_last_o   (row_last),
+      .row_feature_o(row_feature),
+      .col_weight_o (col_weight)
+  );
+
+  // Systolic array
+  logic [Dim-1:0]       col_valid;
+  logic [Dim-1:0]       col_first;
+  logic [Dim-1:0][31:0] col_sum;
+
+  gna_comb_array #(
+      .Dim(Dim)
+  ) u_array (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush),
+      .row_valid_i  (row_valid),
+      .row_first_i  (row_first),
+      .row_last_i   (row_last),
+      .row_feature_i(row_feature),
+      .col_weight_i (col_weight),
+      .col_valid_o  (col_valid),
+      .col_first_o  (col_first),
+      .col_sum_o    (col_sum),
+      .array_en_o   (ctrl.perf_array_en),
+      .mac_o        (ctrl.perf_mac)
+  );
+
+  // Post-processing lanes
+  logic [Dim-1:0]      lane_valid;
+  // Only column 0 marks the first vertex for the write-back
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Dim-1:0]      lane_first;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [Dim-1:0][7:0] lane_data;
+
+  for (genvar c = 0; c < Dim; c++) begin : g_lane
+    gna_comb_lane u_lane (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .flush_i  (flush),
+        .bias_en_i(bias_en),
+        .relu_en_i(relu_en),
+        .bias_i   (lane_bias[c]),
+        .scale_i  (lane_scale[c]),
+        .shift_i  (lane_shift[c]),
+        .valid_i  (col_valid[c]),
+        .first_i  (col_first[c]),
+        .sum_i    (col_sum[c]),
+        .valid_o  (lane_valid[c]),
+        .first_o  (lane_first[c]),
+        .data_o   (lane_data[c])
+    );
+  end
+
+  // Deskew into vertices
+  logic                vertex_valid;
+  logic                vertex_first;
+  logic [Dim-1:0][7:0] vertex_data;
+
+  gna_comb_deskew #(
+      .Dim(Dim)
+  ) u_deskew (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush),
+      .valid_i(lane_valid),
+      .first_i(lane_first[0]),
+      .data_i (lane_data),
+      .valid_o(vertex_valid),
+      .first_o(vertex_first),
+      .data_o (vertex_data)
+  );
+
+  // Bypass path
+  logic                      bypass_tile_ready;
+  logic                      bypass_rd_valid;
+  abc_addr_t                 bypass_rd_addr;
+  logic                      bypass_release;
+  logic      [          3:0] bypass_credit;
+  logic                      bypass_reserve;
+  logic                      bypass_bitmap_reserve;
+  logic                      bypass_push;
+  logic      [LineWidth-1:0] bypass_line;
+  logic      [          2:0] bypass_units;
+  logic                      bypass_tile_last;
+  beat_t                     bypass_data;
+  logic                      bypass_map_valid;
+  addr_t                     bypass_map_addr;
+  logic      [ MapWidth-1:0] bypass_map;
+  logic                      bypass_map_end;
+  logic                      bypass_map_tile_last;
+  logic                      bypass_held;
+  logic                      bypass_idle;
+
+  gna_comb_bypass u_bypass (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush),
+      .enable_i         (bypass),
+      .bitmap_en_i      (ctrl.cfg.out_bitmap_en),
+      .blocks_i         (ctrl.cfg.blocks_per_row),
+      .outputs_i        (ctrl.cfg.outputs),
+      .out_addr_i       (ctrl.cfg.out_addr),
+      .out_stride_i     (ctrl.cfg.out_stride),
+      .out_bitmap_addr_i(ctrl.cfg.out_bitmap_addr),
+      .tile_valid_i     (abc.tile_valid),
+      .tile_ready_o     (bypass_tile_ready),
+      .tile_first_i     (abc.tile_first),
+      .tile_vertices_i  (abc.tile_vertices),
+      .rd_valid_o       (bypass_rd_valid),
+      .rd_addr_o        (bypass_rd_addr),
+      .rd_data_i        (abc.rd_data),
+      .release_o        (bypass_release),
+      .row_credit_i     (bypass_credit),
+      .bitmap_credit_i  (bitmap_credit),
+      .row_reserve_o    (bypass_reserve),
+      .bitmap_reserve_o (bypass_bitmap_reserve),
+      .push_o           (bypass_push),
+      .push_line_o      (bypass_line),
+      .push_units_o     (bypass_units),
+      .push_tile_last_o (bypass_tile_last),
+      .push_data_o      (bypass_data),
+      .map_valid_o      (bypass_map_valid),
+      .map_addr_o       (bypass_map_addr),
+      .map_o            (bypass_map),
+      .map_end_o        (bypass_map_end),
+      .map_tile_last_o  (bypass_map_tile_last),
+      .held_o           (bypass_held),
+      .idle_o           (bypass_idle)
+  );
+
+  // Write-back
+  logic data_bitmap;
+  logic tile_held;
+  logic out_idle;
+
+  gna_comb_out #(
+      .Dim(Dim)
+  ) u_out (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .flush_i                (flush),
+      .stop_i                 (ctrl.stop),
+      .bypass_i               (bypass),
+      .bitmap_en_i            (ctrl.cfg.out_bitmap_en),
+      .outputs_i              (ctrl.cfg.outputs),
+      .out_stride_i           (ctrl.cfg.out_stride),
+      .desc_push_i            (desc_push),
+      .desc_row_addr_i        (desc_row_addr),
+      .desc_bitmap_addr_i     (desc_bitmap_addr),
+      .desc_offset_i          (desc_offset),
+      .desc_col_block_i       (desc_col_block),
+      .desc_count_i           (desc_count),
+      .desc_last_block_i      (desc_last_block),
+      .desc_tile_last_i       (desc_tile_last),
+      .desc_room_o            (desc_room),
+      .vertex_valid_i         (vertex_valid),
+      .vertex_first_i         (vertex_first),
+      .vertex_data_i          (vertex_data),
+      .reserve_i              (out_reserve),
+      .reserve_rows_i         (reserve_rows),
+      .reserve_bitmaps_i      (reserve_bitmaps),
+      .row_credit_o           (row_credit),
+      .bitmap_credit_o        (bitmap_credit),
+      .bypass_reserve_i       (bypass_reserve),
+      .bypass_bitmap_reserve_i(bypass_bitmap_reserve),
+      .bypass_credit_o        (bypass_credit),
+      .bypass_push_i          (bypass_push),
+      .bypass_line_i          (bypass_line),
+      .bypass_units_i         (bypass_units),
+      .bypass_tile_last_i     (bypass_tile_last),
+      .bypass_data_i          (bypass_data),
+      .bypass_map_valid_i     (bypass_map_valid),
+      .bypass_map_addr_i      (bypass_map_addr),
+      .bypass_map_i           (bypass_map),
+      .bypass_map_end_i       (bypass_map_end),
+      .bypass_map_tile_last_i (bypass_map_tile_last),
+      .req_valid_o            (mem_wr.req_valid),
+      .req_ready_i            (mem_wr.req_ready),
+      .req_addr_o             (mem_wr.req_addr),
+      .req_beats_m1_o         (mem_wr.req_beats_m1),
+      .data_valid_o           (mem_wr.data_valid),
+      .data_ready_i           (mem_wr.data_ready),
+      .data_o                 (mem_wr.data),
+      .strb_o                 (mem_wr.strb),
+      .data_last_o            (mem_wr.data_last),
+      .data_bitmap_o          (data_bitmap),
+      .tile_done_o            (ctrl.comb_tile_done),
+      .idle_o                 (out_idle)
+  );
+
+  // ABC port
+  assign abc.tile_ready    = bypass ? bypass_tile_ready : fetch_tile_ready;
+  assign abc.rd_valid      = bypass ? bypass_rd_valid : fetch_rd_valid;
+  assign abc.rd_addr       = bypass ? bypass_rd_addr : fetch_rd_addr;
+  assign abc.release_valid = bypass ? bypass_release : fetch_release;
+
+  assign tile_held         = fetch_held || bypass_held;
+
+  assign ctrl.comb_idle    = loader_idle && fetch_idle && sched_idle && out_idle && bypass_idle;
+
+endmodule

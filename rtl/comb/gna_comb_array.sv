@@ -1,0 +1,110 @@
+// Output-stationary systolic array
+
+module gna_comb_array
+  import gna_pkg::*;
+#(
+    parameter int unsigned Dim = ArrayDim
+) (
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic                 flush_i,
+    // Rows, already skewed
+    input  logic [Dim-1:0]       row_valid_i,
+    input  logic [Dim-1:0]       row_first_i,
+    input  logic [Dim-1:0]       row_last_i,
+    input  logic [Dim-1:0][ 7:0] row_feature_i,
+    // Columns, already skewed
+    input  logic [Dim-1:0][ 7:0] col_weight_i,
+    // Column result buses, registered
+    output logic [Dim-1:0]       col_valid_o,
+    output logic [Dim-1:0]       col_first_o,
+    output logic [Dim-1:0][31:0] col_sum_o,
+    output logic                 array_en_o,
+    output logic                 mac_o
+);
+
+  logic [Dim-1:0][  Dim:0]       valid_h;
+  logic [Dim-1:0][  Dim:0]       first_h;
+  logic [Dim-1:0][  Dim:0]       last_h;
+  logic [Dim-1:0][  Dim:0][ 7:0] feature_h;
+  // Weights leaving the bottom row are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [  Dim:0][Dim-1:0][ 7:0] weight_v;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [Dim-1:0][Dim-1:0]       done;
+  logic [Dim-1:0][Dim-1:0]       enabled;
+  logic [Dim-1:0][Dim-1:0][31:0] sum;
+
+  for (genvar r = 0; r < Dim; r++) begin : g_row
+    assign valid_h[r][0]   = row_valid_i[r];
+    assign first_h[r][0]   = row_first_i[r];
+    assign last_h[r][0]    = row_last_i[r];
+    assign feature_h[r][0] = row_feature_i[r];
+
+    for (genvar c = 0; c < Dim; c++) begin : g_col
+      gna_comb_pe u_pe (
+          .clk_i    (clk_i),
+          .rst_ni   (rst_ni),
+          .flush_i  (flush_i),
+          .valid_i  (valid_h[r][c]),
+          .first_i  (first_h[r][c]),
+          .last_i   (last_h[r][c]),
+          .feature_i(feature_h[r][c]),
+          .weight_i (weight_v[r][c]),
+          .valid_o  (valid_h[r][c+1]),
+          .first_o  (first_h[r][c+1]),
+          .last_o   (last_h[r][c+1]),
+          .feature_o(feature_h[r][c+1]),
+          .weight_o (weight_v[r+1][c]),
+          .done_o   (done[r][c]),
+          .sum_o    (sum[r][c]),
+          .enabled_o(enabled[r][c])
+      );
+    end
+  end
+
+  assign weight_v[0] = col_weight_i;
+
+  // Drive the column buses, on which exactly one element of a column completes per cycle
+  for (genvar c = 0; c < Dim; c++) begin : g_bus
+    logic        bus_valid;
+    logic [31:0] bus_sum;
+
+    always_comb begin
+      bus_valid = 1'b0;
+      bus_sum   = '0;
+      for (int r = 0; r < Dim; r++) begin
+        bus_valid = bus_valid | done[r][c];
+        bus_sum   = bus_sum | (sum[r][c] & {32{done[r][c]}});
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || flush_i) begin
+        col_valid_o[c] <= 1'b0;
+        col_first_o[c] <= 1'b0;
+      end else begin
+        col_valid_o[c] <= bus_valid;
+        col_first_o[c] <= done[0][c];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (bus_valid) begin
+        col_sum_o[c] <= bus_sum;
+      end
+    end
+  end
+
+  // Report activity to the performance counters
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      array_en_o <= 1'b0;
+    end else begin
+      array_en_o <= |enabled;
+    end
+  end
+
+  assign mac_o = row_valid_i[0];
+
+endmodule

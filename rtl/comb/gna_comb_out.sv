@@ -1,0 +1,502 @@
+// Write-back of output rows and bitmaps
+
+module gna_comb_out
+  import gna_pkg::*;
+#(
+    parameter int unsigned Dim = ArrayDim,
+    parameter int unsigned RowDepth = 64,
+    parameter int unsigned BypassDepth = 8,
+    parameter int unsigned BitmapDepth = 16,
+    localparam int unsigned CountWidth = $clog2(Dim + 1),
+    localparam int unsigned ColBlockWidth = $clog2(MaxOutputs / Dim + 1),
+    localparam int unsigned MapWidth = MaxOutputs / BlockBytes,
+    localparam int unsigned LineWidth = AddrWidth - 6,
+    localparam int unsigned RowCreditWidth = $clog2(RowDepth + 1),
+    localparam int unsigned MapCreditWidth = $clog2(BitmapDepth + 1),
+    localparam int unsigned BypassCreditWidth = $clog2(BypassDepth + 1)
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               flush_i,
+    input  logic                               stop_i,
+    input  logic                               bypass_i,
+    input  logic                               bitmap_en_i,
+    input  logic  [        OutputWidth:0]      outputs_i,
+    input  logic  [                 31:0]      out_stride_i,
+    // Group descriptors from the scheduler
+    input  logic                               desc_push_i,
+    input  addr_t                              desc_row_addr_i,
+    input  addr_t                              desc_bitmap_addr_i,
+    input  logic  [        TileWidth-1:0]      desc_offset_i,
+    input  logic  [    ColBlockWidth-1:0]      desc_col_block_i,
+    input  logic  [       CountWidth-1:0]      desc_count_i,
+    input  logic                               desc_last_block_i,
+    input  logic                               desc_tile_last_i,
+    output logic                               desc_room_o,
+    // Deskewed vertices from the array
+    input  logic                               vertex_valid_i,
+    input  logic                               vertex_first_i,
+    input  logic  [              Dim-1:0][7:0] vertex_data_i,
+    // Reservations
+    input  logic                               reserve_i,
+    input  logic  [       CountWidth-1:0]      reserve_rows_i,
+    input  logic  [                  3:0]      reserve_bitmaps_i,
+    output logic  [   RowCreditWidth-1:0]      row_credit_o,
+    output logic  [   MapCreditWidth-1:0]      bitmap_credit_o,
+    // Bypass rows and bitmaps
+    input  logic                               bypass_reserve_i,
+    input  logic                               bypass_bitmap_reserve_i,
+    output logic  [BypassCreditWidth-1:0]      bypass_credit_o,
+    input  logic                               bypass_push_i,
+    input  logic  [        LineWidth-1:0]      bypass_line_i,
+    input  logic  [                  2:0]      bypass_units_i,
+    input  logic                               bypass_tile_last_i,
+    input  beat_t                              bypass_data_i,
+    input  logic                               bypass_map_valid_i,
+    input  addr_t                              bypass_map_addr_i,
+    input  logic  [         MapWidth-1:0]      bypass_map_i,
+    input  logic                               bypass_map_end_i,
+    input  logic                               bypass_map_tile_last_i,
+    // Memory writes
+    output logic                               req_valid_o,
+    input  logic                               req_ready_i,
+    output addr_t                              req_addr_o,
+    output logic  [    ReqBeatsWidth-1:0]      req_beats_m1_o,
+    output logic                               data_valid_o,
+    input  logic                               data_ready_i,
+    output beat_t                              data_o,
+    output strb_t                              strb_o,
+    output logic                               data_last_o,
+    output logic                               data_bitmap_o,
+    output logic                               tile_done_o,
+    output logic                               idle_o
+);
+
+  localparam int unsigned DescWidth = 2 * AddrWidth + TileWidth + ColBlockWidth + CountWidth + 2;
+  localparam int unsigned HalfWidth = 8 * Dim;
+  localparam int unsigned RowEntryWidth = LineWidth + 3 + HalfWidth;
+  localparam int unsigned BypassEntryWidth = LineWidth + 4 + BeatWidth;
+  localparam int unsigned BitmapEntryWidth = LineWidth + 9 + 8 * MapWidth;
+  localparam int unsigned QueueEntryWidth = BeatWidth + BeatBytes + 2;
+  localparam int unsigned BlockShift = $clog2(BlockBytes / Dim);
+
+  typedef struct packed {
+    addr_t                    row_addr;
+    addr_t                    bitmap_addr;
+    logic [TileWidth-1:0]     offset;
+    logic [ColBlockWidth-1:0] col_block;
+    logic [CountWidth-1:0]    count;
+    logic                     last_block;
+    logic                     tile_last;
+  } desc_t;
+
+  // Credits keep the FIFOs below from filling, and their own checker flags a push when full
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  // Queue the group descriptors
+  desc_t desc_head;
+  desc_t desc_q;
+  desc_t desc;
+  logic  desc_empty;
+  logic  desc_full;
+  logic  desc_pop;
+
+  gna_fifo #(
+      .Width(DescWidth),
+      .Depth(4)
+  ) u_desc_fifo (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(flush_i),
+      .push_i(desc_push_i),
+      .wdata_i({
+        desc_row_addr_i,
+        desc_bitmap_addr_i,
+        desc_offset_i,
+        desc_col_block_i,
+        desc_count_i,
+        desc_last_block_i,
+        desc_tile_last_i
+      }),
+      .full_o(desc_full),
+      .pop_i(desc_pop),
+      .rdata_o(desc_head),
+      .empty_o(desc_empty),
+      .count_o()
+  );
+
+  assign desc_room_o = !desc_full;
+  assign desc_pop    = vertex_valid_i && vertex_first_i;
+  assign desc        = vertex_first_i ? desc_head : desc_q;
+
+  // Step the vertex addresses
+  addr_t                  row_addr_q;
+  addr_t                  map_addr_q;
+  logic  [ TileWidth-1:0] offset_q;
+  logic  [CountWidth-1:0] index_q;
+  addr_t                  row_addr;
+  addr_t                  map_addr;
+  logic  [ TileWidth-1:0] offset;
+  logic  [CountWidth-1:0] index;
+
+  assign row_addr = vertex_first_i ? desc_head.row_addr : row_addr_q + addr_t'(out_stride_i);
+  assign map_addr = vertex_first_i ? desc_head.bitmap_addr : map_addr_q + addr_t'(8);
+  assign offset   = vertex_first_i ? desc_head.offset : offset_q + 1'b1;
+  assign index    = vertex_first_i ? '0 : index_q + 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    if (vertex_valid_i) begin
+      desc_q     <= desc;
+      row_addr_q <= row_addr;
+      map_addr_q <= map_addr;
+      offset_q   <= offset;
+      index_q    <= index;
+    end
+  end
+
+  // Mask channels at and above D_OUT
+  logic [OutputWidth:0] channels_left;
+  logic                 narrow;
+  logic [      Dim-1:0] byte_used;
+  logic                 nonzero;
+  logic                 vertex_end;
+
+  assign channels_left = outputs_i - ((OutputWidth + 1)'(desc.col_block) << $clog2(Dim));
+  assign narrow        = channels_left < (OutputWidth + 1)'(Dim);
+  assign vertex_end    = (index + 1'b1) == desc.count;
+
+  always_comb begin
+    for (int i = 0; i < Dim; i++) begin
+      byte_used[i] = (vertex_data_i[i] != '0) && (!narrow || (i < Dim / 2));
+    end
+  end
+  assign nonzero = |byte_used;
+
+  // Queue the row beats
+  logic                          row_push;
+  logic                          row_empty;
+  logic                          row_pop;
+  logic [$clog2(RowDepth+1)-1:0] row_count;
+  logic [         LineWidth-1:0] row_line;
+  logic                          row_half;
+  logic                          row_narrow;
+  logic                          row_tile_last;
+  logic [         HalfWidth-1:0] row_data;
+
+  assign row_push = vertex_valid_i && !bypass_i;
+
+  gna_fifo #(
+      .Width(RowEntryWidth),
+      .Depth(RowDepth)
+  ) u_row_fifo (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(flush_i),
+      .push_i(row_push),
+      .wdata_i({
+        row_addr[AddrWidth-1:6], row_addr[5], narrow, desc.tile_last && vertex_end, vertex_data_i
+      }),
+      .full_o(),
+      .pop_i(row_pop),
+      .rdata_o({row_line, row_half, row_narrow, row_tile_last, row_data}),
+      .empty_o(row_empty),
+      .count_o(row_count)
+  );
+
+  // Merge the half-block flag into the tile bitmap
+  logic                          map_valid_q;
+  logic                          map_nonzero_q;
+  logic                          map_first_q;
+  logic                          map_last_q;
+  logic      [ColBlockWidth-1:0] map_block_q;
+  abc_addr_t                     map_offset_q;
+  addr_t                         map_line_addr_q;
+  logic                          map_end_q;
+  logic                          map_tile_last_q;
+  logic      [     MapWidth-1:0] map_rdata;
+  logic      [     MapWidth-1:0] map_merged;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      map_valid_q <= 1'b0;
+    end else begin
+      map_valid_q <= vertex_valid_i && !bypass_i && bitmap_en_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (vertex_valid_i) begin
+      map_nonzero_q   <= nonzero;
+      map_first_q     <= desc.col_block == '0;
+      map_last_q      <= desc.last_block;
+      map_block_q     <= desc.col_block;
+      map_offset_q    <= AbcAddrWidth'(offset);
+      map_line_addr_q <= map_addr;
+      map_end_q       <= vertex_end;
+      map_tile_last_q <= desc.tile_last && vertex_end;
+    end
+  end
+
+  gna_ram_1r1w #(
+      .Depth(AbcBlocks),
+      .Width(MapWidth)
+  ) u_map (
+      .clk_i  (clk_i),
+      .we_i   (map_valid_q && !map_last_q),
+      .waddr_i(map_offset_q),
+      .wdata_i(map_merged),
+      .re_i   (vertex_valid_i && !bypass_i && bitmap_en_i),
+      .raddr_i(AbcAddrWidth'(offset)),
+      .rdata_o(map_rdata)
+  );
+
+  assign map_merged = (map_first_q ? '0 : map_rdata)
+                    | (MapWidth'(map_nonzero_q) << (map_block_q >> BlockShift));
+
+  // Gather the bitmaps of one 64-byte line
+  logic                                            line_valid;
+  // Bitmap words are 8-byte aligned
+  /* verilator lint_off UNUSEDSIGNAL */
+  addr_t                                           line_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  [             MapWidth-1:0]               line_map;
+  logic                                            line_end;
+  logic                                            line_tile_last;
+  logic  [                      7:0]               line_mask_q;
+  logic  [                      7:0][MapWidth-1:0] line_maps_q;
+  logic  [                      7:0]               line_mask;
+  logic  [                      7:0][MapWidth-1:0] line_maps;
+  logic                                            line_push;
+  logic                                            map_empty;
+  logic                                            map_pop;
+  logic  [$clog2(BitmapDepth+1)-1:0]               map_count;
+  logic  [            LineWidth-1:0]               map_out_line;
+  logic  [                      7:0]               map_out_mask;
+  logic  [                      7:0][MapWidth-1:0] map_out_maps;
+  logic                                            map_out_tile_last;
+
+  assign line_valid     = bypass_i ? bypass_map_valid_i : (map_valid_q && map_last_q);
+  assign line_addr      = bypass_i ? bypass_map_addr_i : map_line_addr_q;
+  assign line_map       = bypass_i ? bypass_map_i : map_merged;
+  assign line_end       = bypass_i ? bypass_map_end_i : map_end_q;
+  assign line_tile_last = bypass_i ? bypass_map_tile_last_i : map_tile_last_q;
+
+  always_comb begin
+    line_mask = line_mask_q;
+    line_maps = line_maps_q;
+    line_mask[line_addr[5:3]] = 1'b1;
+    line_maps[line_addr[5:3]] = line_map;
+  end
+
+  assign line_push = line_valid && (line_end || (line_addr[5:3] == 3'd7));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      line_mask_q <= '0;
+    end else if (line_valid) begin
+      line_mask_q <= line_push ? '0 : line_mask;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (line_valid) begin
+      line_maps_q <= line_maps;
+    end
+  end
+
+  gna_fifo #(
+      .Width(BitmapEntryWidth),
+      .Depth(BitmapDepth)
+  ) u_map_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .push_i (line_push),
+      .wdata_i({line_addr[AddrWidth-1:6], line_mask, line_maps, line_tile_last}),
+      .full_o (),
+      .pop_i  (map_pop),
+      .rdata_o({map_out_line, map_out_mask, map_out_maps, map_out_tile_last}),
+      .empty_o(map_empty),
+      .count_o(map_count)
+  );
+
+  // Queue the bypass rows
+  logic                              bypass_empty;
+  logic                              bypass_pop;
+  logic  [$clog2(BypassDepth+1)-1:0] bypass_count;
+  logic  [            LineWidth-1:0] bypass_out_line;
+  logic  [                      2:0] bypass_out_units;
+  logic                              bypass_out_tile_last;
+  beat_t                             bypass_out_data;
+
+  gna_fifo #(
+      .Width(BypassEntryWidth),
+      .Depth(BypassDepth)
+  ) u_bypass_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .push_i (bypass_push_i),
+      .wdata_i({bypass_line_i, bypass_units_i, bypass_tile_last_i, bypass_data_i}),
+      .full_o (),
+      .pop_i  (bypass_pop),
+      .rdata_o({bypass_out_line, bypass_out_units, bypass_out_tile_last, bypass_out_data}),
+      .empty_o(bypass_empty),
+      .count_o(bypass_count)
+  );
+
+  // Count free entries less the ones already promised
+  logic [RowCreditWidth-1:0]    row_promised_q;
+  logic [MapCreditWidth-1:0]    map_promised_q;
+  logic [BypassCreditWidth-1:0] bypass_promised_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      row_promised_q    <= '0;
+      map_promised_q    <= '0;
+      bypass_promised_q <= '0;
+    end else begin
+      row_promised_q <= row_promised_q + (reserve_i ? RowCreditWidth'(reserve_rows_i) : '0)
+                      - RowCreditWidth'(row_push);
+      map_promised_q <= map_promised_q + (reserve_i ? MapCreditWidth'(reserve_bitmaps_i) : '0)
+                      + MapCreditWidth'(bypass_bitmap_reserve_i) - MapCreditWidth'(line_push);
+      bypass_promised_q <= bypass_promised_q + BypassCreditWidth'(bypass_reserve_i)
+                         - BypassCreditWidth'(bypass_push_i);
+    end
+  end
+
+  assign row_credit_o    = RowCreditWidth'(RowDepth) - row_count - row_promised_q;
+  assign bitmap_credit_o = MapCreditWidth'(BitmapDepth) - map_count - map_promised_q;
+  assign bypass_credit_o = BypassCreditWidth'(BypassDepth) - bypass_count - bypass_promised_q;
+
+  // Pick rows or bitmaps for the next request, holding a request until taken
+  logic queue_full;
+  logic queue_empty;
+  logic queue_push;
+  logic rows_ready;
+  logic pick_map;
+  logic pick_map_q;
+  logic waiting_q;
+  logic favour_map_q;
+  logic row_tile_done;
+  logic map_tile_done;
+  beat_t beat_data;
+  strb_t beat_strb;
+  logic beat_tile_last;
+  logic [LineWidth-1:0] beat_line;
+  logic [Dim-1:0] half_strb;
+
+  assign rows_ready = bypass_i ? !bypass_empty : !row_empty;
+
+  always_comb begin
+    if (waiting_q) begin
+      pick_map = pick_map_q;
+    end else if (rows_ready && !map_empty) begin
+      pick_map = favour_map_q;
+    end else begin
+      pick_map = !map_empty;
+    end
+  end
+
+  assign req_valid_o    = !stop_i && !queue_full && (rows_ready || !map_empty);
+  assign req_beats_m1_o = '0;
+  assign queue_push     = req_valid_o && req_ready_i;
+  assign row_pop        = queue_push && !pick_map && !bypass_i;
+  assign bypass_pop     = queue_push && !pick_map && bypass_i;
+  assign map_pop        = queue_push && pick_map;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      waiting_q    <= 1'b0;
+      pick_map_q   <= 1'b0;
+      favour_map_q <= 1'b0;
+    end else begin
+      waiting_q  <= req_valid_o && !req_ready_i;
+      pick_map_q <= pick_map;
+      if (queue_push) begin
+        favour_map_q <= !pick_map;
+      end
+    end
+  end
+
+  // Format the chosen entry as a beat
+  assign half_strb = row_narrow ? {{(Dim / 2) {1'b0}}, {(Dim / 2) {1'b1}}} : {Dim{1'b1}};
+
+  always_comb begin
+    beat_data = '0;
+    beat_strb = '0;
+    if (pick_map) begin
+      beat_line      = map_out_line;
+      beat_tile_last = map_out_tile_last;
+      for (int i = 0; i < 8; i++) begin
+        beat_data[64*i+:64] = 64'(map_out_maps[i]);
+        beat_strb[8*i+:8]   = {8{map_out_mask[i]}};
+      end
+    end else if (bypass_i) begin
+      beat_line      = bypass_out_line;
+      beat_tile_last = bypass_out_tile_last;
+      beat_data      = bypass_out_data;
+      for (int i = 0; i < 4; i++) begin
+        beat_strb[16*i+:16] = {16{bypass_out_units > 3'(i)}};
+      end
+    end else begin
+      beat_line      = row_line;
+      beat_tile_last = row_tile_last;
+      beat_data      = {(BeatWidth / HalfWidth) {row_data}};
+      beat_strb      = BeatBytes'(half_strb) << (row_half ? Dim : 0);
+    end
+  end
+
+  assign req_addr_o = {beat_line, 6'b000000};
+
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Data beats follow their accepted requests
+  logic [QueueEntryWidth-1:0] queue_head;
+  logic                       data_tile_last;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  gna_fifo #(
+      .Width(QueueEntryWidth),
+      .Depth(2)
+  ) u_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .push_i (queue_push),
+      .wdata_i({pick_map, beat_tile_last, beat_strb, beat_data}),
+      .full_o (queue_full),
+      .pop_i  (data_valid_o && data_ready_i),
+      .rdata_o(queue_head),
+      .empty_o(queue_empty),
+      .count_o()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign data_valid_o = !queue_empty;
+  assign {data_bitmap_o, data_tile_last, strb_o, data_o} = queue_head;
+  assign data_last_o = 1'b1;
+
+  // A tile is done when its last row beat and its last bitmap beat are taken
+  logic [1:0] row_tiles_q;
+  logic [1:0] map_tiles_q;
+
+  assign row_tile_done = data_valid_o && data_ready_i && data_tile_last && !data_bitmap_o;
+  assign map_tile_done = data_valid_o && data_ready_i && data_tile_last && data_bitmap_o;
+  assign tile_done_o   = (row_tiles_q != '0) && (!bitmap_en_i || (map_tiles_q != '0));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      row_tiles_q <= '0;
+      map_tiles_q <= '0;
+    end else begin
+      row_tiles_q <= row_tiles_q + 2'(row_tile_done) - 2'(tile_done_o);
+      map_tiles_q <= map_tiles_q + 2'(map_tile_done) - 2'(tile_done_o && bitmap_en_i);
+    end
+  end
+
+  assign idle_o = desc_empty && row_empty && map_empty && bypass_empty && queue_empty
+               && !map_valid_q && (line_mask_q == '0) && (row_tiles_q == '0)
+               && (map_tiles_q == '0);
+
+endmodule

@@ -1,0 +1,294 @@
+// Vertex group scheduler and array feed
+
+module gna_comb_sched
+  import gna_pkg::*;
+#(
+    parameter int unsigned Dim = ArrayDim,
+    parameter int unsigned WeightIndexWidth = 11,
+    localparam int unsigned CountWidth = $clog2(Dim + 1),
+    localparam int unsigned ColBlockWidth = $clog2(MaxOutputs / Dim + 1)
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           flush_i,
+    // Pass geometry
+    input  logic    [    FeatureWidth-1:0] features_i,
+    input  logic    [   ColBlockWidth-1:0] col_blocks_i,
+    input  logic    [WeightIndexWidth-1:0] block_beats_i,
+    input  addr_t                          out_addr_i,
+    input  logic    [                31:0] out_stride_i,
+    input  addr_t                          out_bitmap_addr_i,
+    input  logic                           bitmap_en_i,
+    // Tiles accepted by the prefetch
+    input  logic                           tile_push_i,
+    input  vertex_t                        tile_first_i,
+    input  logic    [       TileWidth-1:0] tile_vertices_i,
+    output logic                           tile_room_o,
+    // Readiness of parameters, weights, prefetch and write-back
+    input  logic                           params_ready_i,
+    input  logic                           resident_i,
+    input  logic    [   ColBlockWidth-1:0] blocks_ready_i,
+    output logic                           block_release_o,
+    input  logic                           row0_ready_i,
+    input  logic    [                 6:0] row_credit_i,
+    input  logic    [                 4:0] bitmap_credit_i,
+    output logic                           reserve_o,
+    output logic    [      CountWidth-1:0] reserve_rows_o,
+    output logic    [                 3:0] reserve_bitmaps_o,
+    // Group descriptor for the write-back
+    output logic                           desc_push_o,
+    output addr_t                          desc_row_addr_o,
+    output addr_t                          desc_bitmap_addr_o,
+    output logic    [       TileWidth-1:0] desc_offset_o,
+    output logic    [   ColBlockWidth-1:0] desc_col_block_o,
+    output logic    [      CountWidth-1:0] desc_count_o,
+    output logic                           desc_last_block_o,
+    output logic                           desc_tile_last_o,
+    input  logic                           desc_room_i,
+    // Array feed
+    output logic                           feed_valid_o,
+    output logic                           feed_first_o,
+    output logic                           feed_last_o,
+    output logic    [                 5:0] feed_byte_o,
+    output logic    [      CountWidth-1:0] feed_count_o,
+    output logic                           weight_read_o,
+    output logic                           weight_half_o,
+    output logic    [WeightIndexWidth-1:0] weight_index_o,
+    // Column block leaving the array
+    output logic                           mark_o,
+    output logic    [   ColBlockWidth-1:0] mark_col_block_o,
+    output logic                           idle_o
+);
+
+  typedef enum logic [1:0] {
+    TileIdle,
+    TileBase,
+    TileRun
+  } tile_state_e;
+
+  localparam int unsigned TileEntryWidth = VertexWidth + TileWidth;
+
+  tile_state_e                 tile_state_q;
+
+  logic                        tile_empty;
+  logic                        tile_full;
+  logic                        tile_pop;
+  vertex_t                     head_first;
+  logic        [TileWidth-1:0] head_vertices;
+
+  // The occupancy of this FIFO is not needed
+  /* verilator lint_off PINCONNECTEMPTY */
+  gna_fifo #(
+      .Width(TileEntryWidth),
+      .Depth(2)
+  ) u_tile_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .push_i (tile_push_i),
+      .wdata_i({tile_first_i, tile_vertices_i}),
+      .full_o (tile_full),
+      .pop_i  (tile_pop),
+      .rdata_o({head_first, head_vertices}),
+      .empty_o(tile_empty),
+      .count_o()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign tile_room_o = !tile_full;
+
+  // Tile base address
+  addr_t                          mul_acc_q;
+  addr_t                          mul_cand_q;
+  vertex_t                        mul_plier_q;
+  addr_t                          bitmap_base_q;
+  logic    [       TileWidth-1:0] vertices_q;
+
+  // Group walk
+  logic    [   ColBlockWidth-1:0] col_block_q;
+  logic    [       TileWidth-1:0] offset_q;
+  logic    [       TileWidth-1:0] remain_q;
+  logic    [      CountWidth-1:0] count_q;
+  addr_t                          col_addr_q;
+  addr_t                          row_addr_q;
+  logic    [WeightIndexWidth-1:0] weight_base_q;
+
+  // Feed of the running group
+  logic                           run_q;
+  logic    [    FeatureWidth-1:0] step_q;
+  logic    [      CountWidth-1:0] run_count_q;
+  logic    [   ColBlockWidth-1:0] run_col_block_q;
+  logic                           run_release_q;
+  logic    [WeightIndexWidth-1:0] run_base_q;
+  logic    [    FeatureWidth-1:0] gap_q;
+
+  logic                           last_step;
+  logic                           group_last;
+  logic                           block_last;
+  logic                           weights_ready;
+  logic    [      CountWidth-1:0] first_count;
+  logic    [      CountWidth-1:0] next_count;
+  logic    [                 3:0] bitmap_beats;
+  logic    [        CountWidth:0] slot_span;
+  logic                           start;
+  addr_t                          bitmap_addr_q;
+
+  assign last_step = run_q && (step_q == features_i - 1'b1);
+  assign group_last = (remain_q == '0);
+  assign block_last = (col_block_q + 1'b1) == col_blocks_i;
+
+  // A block released in this cycle is still counted by the loader
+  assign weights_ready = resident_i ? (blocks_ready_i > col_block_q)
+                                    : (blocks_ready_i > ColBlockWidth'(block_release_o));
+  assign first_count = (vertices_q >= TileWidth'(Dim)) ? CountWidth'(Dim) : CountWidth'(vertices_q);
+  assign next_count = (remain_q >= TileWidth'(Dim)) ? CountWidth'(Dim) : CountWidth'(remain_q);
+
+  // Count the bitmap beats of the group, one per 64-byte line touched
+  assign slot_span = (CountWidth + 1)'(bitmap_addr_q[5:3]) + (CountWidth + 1)'(count_q) - 1'b1;
+  assign bitmap_beats = (bitmap_en_i && block_last) ? 4'(slot_span >> 3) + 1'b1 : '0;
+
+  assign start = (tile_state_q == TileRun) && params_ready_i && weights_ready && row0_ready_i
+              && (gap_q == '0) && (!run_q || last_step) && desc_room_i
+              && (row_credit_i >= 7'(count_q)) && (bitmap_credit_i >= 5'(bitmap_beats));
+
+  assign tile_pop = start && group_last && block_last;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      tile_state_q  <= TileIdle;
+      mul_acc_q     <= '0;
+      mul_cand_q    <= '0;
+      mul_plier_q   <= '0;
+      bitmap_base_q <= '0;
+      bitmap_addr_q <= '0;
+      vertices_q    <= '0;
+      col_block_q   <= '0;
+      offset_q      <= '0;
+      remain_q      <= '0;
+      count_q       <= '0;
+      col_addr_q    <= '0;
+      row_addr_q    <= '0;
+      weight_base_q <= '0;
+    end else begin
+      case (tile_state_q)
+        TileIdle: begin
+          if (!tile_empty) begin
+            tile_state_q  <= TileBase;
+            mul_acc_q     <= out_addr_i;
+            mul_cand_q    <= addr_t'(out_stride_i);
+            mul_plier_q   <= head_first;
+            bitmap_base_q <= out_bitmap_addr_i + addr_t'({head_first, 3'b000});
+            vertices_q    <= head_vertices;
+          end
+        end
+        // Multiply the first vertex by the stride, one bit per cycle
+        TileBase: begin
+          if (mul_plier_q == '0) begin
+            tile_state_q  <= TileRun;
+            col_addr_q    <= mul_acc_q;
+            row_addr_q    <= mul_acc_q;
+            bitmap_addr_q <= bitmap_base_q;
+            col_block_q   <= '0;
+            offset_q      <= '0;
+            count_q       <= first_count;
+            remain_q      <= vertices_q - TileWidth'(first_count);
+            if (resident_i) begin
+              weight_base_q <= '0;
+            end
+          end else begin
+            if (mul_plier_q[0]) begin
+              mul_acc_q <= mul_acc_q + mul_cand_q;
+            end
+            mul_cand_q  <= mul_cand_q << 1;
+            mul_plier_q <= mul_plier_q >> 1;
+          end
+        end
+        TileRun: begin
+          if (start) begin
+            if (group_last && block_last) begin
+              tile_state_q  <= TileIdle;
+              weight_base_q <= weight_base_q + block_beats_i;
+            end else if (group_last) begin
+              col_block_q   <= col_block_q + 1'b1;
+              col_addr_q    <= col_addr_q + addr_t'(Dim);
+              row_addr_q    <= col_addr_q + addr_t'(Dim);
+              bitmap_addr_q <= bitmap_base_q;
+              offset_q      <= '0;
+              count_q       <= first_count;
+              remain_q      <= vertices_q - TileWidth'(first_count);
+              weight_base_q <= weight_base_q + block_beats_i;
+            end else begin
+              offset_q   <= offset_q + TileWidth'(Dim);
+              bitmap_addr_q <= bitmap_addr_q + addr_t'(8 * Dim);
+              row_addr_q <= row_addr_q + (addr_t'(out_stride_i) << $clog2(Dim));
+              count_q    <= next_count;
+              remain_q   <= remain_q - TileWidth'(next_count);
+            end
+          end
+        end
+        default: tile_state_q <= TileIdle;
+      endcase
+    end
+  end
+
+  // Step through the features of the running group
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      run_q           <= 1'b0;
+      step_q          <= '0;
+      run_count_q     <= '0;
+      run_col_block_q <= '0;
+      run_release_q   <= 1'b0;
+      run_base_q      <= '0;
+      gap_q           <= '0;
+    end else begin
+      if (start) begin
+        run_q <= 1'b1;
+        step_q <= '0;
+        run_count_q <= count_q;
+        run_col_block_q <= col_block_q;
+        run_release_q <= group_last && !resident_i;
+        run_base_q <= weight_base_q;
+        gap_q <= (features_i > FeatureWidth'(Dim)) ? features_i - 1'b1 : FeatureWidth'(Dim - 1);
+      end else begin
+        if (last_step) begin
+          run_q <= 1'b0;
+        end else if (run_q) begin
+          step_q <= step_q + 1'b1;
+        end
+        if (gap_q != '0) begin
+          gap_q <= gap_q - 1'b1;
+        end
+      end
+    end
+  end
+
+  assign reserve_o          = start;
+  assign reserve_rows_o     = count_q;
+  assign reserve_bitmaps_o  = bitmap_beats;
+
+  assign desc_push_o        = start;
+  assign desc_row_addr_o    = row_addr_q;
+  assign desc_bitmap_addr_o = bitmap_addr_q;
+  assign desc_offset_o      = offset_q;
+  assign desc_col_block_o   = col_block_q;
+  assign desc_count_o       = count_q;
+  assign desc_last_block_o  = block_last;
+  assign desc_tile_last_o   = group_last && block_last;
+
+  assign feed_valid_o       = run_q;
+  assign feed_first_o       = (step_q == '0);
+  assign feed_last_o        = last_step;
+  assign feed_byte_o        = step_q[5:0];
+  assign feed_count_o       = run_count_q;
+  assign weight_read_o      = run_q;
+  assign weight_half_o      = step_q[0];
+  assign weight_index_o     = run_base_q + WeightIndexWidth'(step_q >> 1);
+
+  assign block_release_o    = last_step && run_release_q;
+  assign mark_o             = last_step;
+  assign mark_col_block_o   = run_col_block_q;
+
+  assign idle_o             = (tile_state_q == TileIdle) && tile_empty && !run_q;
+
+endmodule
