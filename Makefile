@@ -3,6 +3,7 @@
 BUILD ?= build
 SEED ?= 1
 TAGS ?= ci
+JOBS ?= $(shell nproc)
 PYTHON ?= python3
 
 include tools/tools.mk
@@ -40,11 +41,11 @@ FORCE:
 
 # Self-checking tests of the fast set
 test: $(BUILD)/tb.f unit
-	SIM_CMD="$(SIM_CMD_PREFIX)" $(PYTHON) dv/run_tests.py --tag $(TAGS) --build $(BUILD)/tests
+	SIM_CMD="$(SIM_CMD_PREFIX)" $(PYTHON) dv/run_tests.py --tag $(TAGS) -j $(JOBS) --build $(BUILD)/tests
 
 # Every defined case
 test-all: $(BUILD)/tb.f
-	SIM_CMD="$(SIM_CMD_PREFIX)" $(PYTHON) dv/run_tests.py --all --build $(BUILD)/tests
+	SIM_CMD="$(SIM_CMD_PREFIX)" $(PYTHON) dv/run_tests.py --all -j $(JOBS) --build $(BUILD)/tests
 
 # Unit testbench of the memory interface
 unit:

@@ -21,30 +21,30 @@ module gna_abc_checker
 
   // A bank is written only while filling
   write_to_filling :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || stop)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || stop)
       wr_valid |-> state_q[wr_bank] == Filling)
   else $error("gna_abc: write to a bank that is not filling");
 
   // Reads only with a draining bank
   read_from_draining :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || stop)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || stop)
       rd_valid |-> (state_q[0] == Draining || state_q[1] == Draining))
   else $error("gna_abc: read without a draining bank");
 
   // Never both banks draining
   one_draining :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       !(state_q[0] == Draining && state_q[1] == Draining))
   else $error("gna_abc: two banks draining");
 
   // The bank being read is never the bank being written
   no_write_while_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || stop)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || stop)
       (wr_valid && rd_valid) |-> (wr_bank != read_bank))
   else $error("gna_abc: bank written while read");
 
   release_when_draining :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || stop)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || stop)
       release_valid |-> (state_q[0] == Draining || state_q[1] == Draining))
   else $error("gna_abc: release without a draining bank");
 

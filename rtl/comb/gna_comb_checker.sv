@@ -44,7 +44,7 @@ module gna_comb_checker
 
   default clocking cb @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni);
+  default disable iff (rst_ni !== 1'b1);
 
   // Request and data handshakes hold until taken, unless the job stops
   rd_req_stable :

@@ -15,15 +15,15 @@ module gna_fifo_checker #(
 );
 
   push_when_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) !(push_i && full_o && !pop_i))
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || flush_i) !(push_i && full_o && !pop_i))
   else $error("gna_fifo: push while full");
 
   pop_when_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) !(pop_i && empty_o))
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || flush_i) !(pop_i && empty_o))
   else $error("gna_fifo: pop while empty");
 
   count_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(count_o > CountWidth'(Depth)))
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) !(count_o > CountWidth'(Depth)))
   else $error("gna_fifo: count out of range");
 
 endmodule

@@ -116,89 +116,89 @@ module gna_mem_checker
 
   // Read IDs, each written as one expression so that the proof tools take them too
   id_alloc_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !ar_grant || (id_avail && !live_q[id_alloc]))
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) !ar_grant || (id_avail && !live_q[id_alloc]))
   else $error("gna_mem: read ID %0d allocated while outstanding", id_alloc);
 
   id_release_live :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !id_release || live_q[id_release_id])
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) !id_release || live_q[id_release_id])
   else $error("gna_mem: read ID %0d released while free", id_release_id);
 
   id_release_owner :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       !id_release || (live_client_q[id_release_id] == id_release_client))
   else $error("gna_mem: read ID %0d released for the wrong client", id_release_id);
 
   rid_live :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       !(m_axi_rvalid_i && m_axi_rready_o) || live_q[m_axi_rid_i])
   else $error("gna_mem: R beat for ID %0d that is not outstanding", m_axi_rid_i);
 
   id_count_match :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) id_outstanding == live_count)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) id_outstanding == live_count)
   else $error("gna_mem: outstanding count differs from the IDs in flight");
 
   for (genvar c = 0; c < NumReaders; c++) begin : g_quota_check
     quota_respected :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
         !(ar_grant && (ar_client == rd_client_e'(c))) || (client_count_q[c] < quota_eff[c]))
     else $error("gna_mem: read client %0d exceeds its ID quota", c);
   end
 
   // Address issue
   ar_payload_select :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !ar_grant || rd_piece_grant[ar_client])
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) !ar_grant || rd_piece_grant[ar_client])
   else $error("gna_mem: AR payload taken from a reader that was not granted");
 
   aw_payload_select :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !aw_grant || wr_piece_grant[aw_client])
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) !aw_grant || wr_piece_grant[aw_client])
   else $error("gna_mem: AW payload taken from a writer that was not granted");
 
   one_address_per_cycle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ar_grant && aw_grant))
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) !(ar_grant && aw_grant))
   else $error("gna_mem: AR and AW granted in one cycle");
 
   no_read_during_stop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stop |-> !ar_grant)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) stop |-> !ar_grant)
   else $error("gna_mem: read issued during stop");
 
   no_back_write_during_stop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stop |-> !wr_piece_grant[WR_BACK])
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) stop |-> !wr_piece_grant[WR_BACK])
   else $error("gna_mem: write-back burst issued during stop");
 
   back_drop_without_grant :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) back_drop |-> !wr_piece_grant[WR_BACK])
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) back_drop |-> !wr_piece_grant[WR_BACK])
   else $error("gna_mem: write-back burst granted while dropping");
 
   aw_status_buffered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       wr_piece_grant[WR_STATUS] |-> wr_piece_valid[WR_STATUS] && status_complete)
   else $error("gna_mem: status AW before its burst is buffered");
 
   aw_back_buffered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       wr_piece_grant[WR_BACK] |-> wr_piece_valid[WR_BACK] && back_complete)
   else $error("gna_mem: write-back AW before its burst is buffered");
 
   b_for_issued_burst :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !b_taken || b_expected)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) !b_taken || b_expected)
   else $error("gna_mem: B response without an outstanding write burst");
 
   // AXI bursts stay within a 4 KiB page
   ar_in_page :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       m_axi_arvalid_o |-> ({1'b0, m_axi_araddr_o[11:6]} + m_axi_arlen_o[PageLineWidth:0]) < 7'd64
       && m_axi_arlen_o < 8'd16)
   else $error("gna_mem: AR crosses a 4 KiB boundary");
 
   aw_in_page :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       m_axi_awvalid_o |-> ({1'b0, m_axi_awaddr_o[11:6]} + m_axi_awlen_o[PageLineWidth:0]) < 7'd64
       && m_axi_awlen_o < 8'd16)
   else $error("gna_mem: AW crosses a 4 KiB boundary");
 
   // AXI handshakes hold while stalled
   ar_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o
       && $stable(
       m_axi_araddr_o
@@ -210,7 +210,7 @@ module gna_mem_checker
   else $error("gna_mem: AR changed while stalled");
 
   aw_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       m_axi_awvalid_o && !m_axi_awready_i |=> m_axi_awvalid_o
       && $stable(
       m_axi_awaddr_o
@@ -220,7 +220,7 @@ module gna_mem_checker
   else $error("gna_mem: AW changed while stalled");
 
   w_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       m_axi_wvalid_o && !m_axi_wready_i |=> m_axi_wvalid_o
       && $stable(
       m_axi_wdata_o

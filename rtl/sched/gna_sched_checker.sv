@@ -113,38 +113,38 @@ module gna_sched_checker
 
   // Records
   record_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || flush_i)
       rec_valid_i && rec_ready_i && rec_head_i |-> (rec_vertex_i == next_vertex_q))
   else $error("gna_sched: record out of vertex order");
 
   // Split slot table
   retired_le_planned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) retired_in_range)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || flush_i) retired_in_range)
   else $error("gna_sched: retired chunks exceed planned chunks");
 
   retire_allocated :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || flush_i)
       retire_valid_i |-> split_allocated_i[retire_slot_i])
   else $error("gna_sched: retire for a free split slot");
 
   final_complete :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || flush_i)
       final_valid_i |-> split_allocated_i[final_slot_i]
       && (split_retired_i[final_slot_i] == split_planned_i[final_slot_i]))
   else $error("gna_sched: final before every chunk retired");
 
   final_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || flush_i)
       final_valid_i |-> !finalized_q[final_slot_i])
   else $error("gna_sched: split slot finalized twice");
 
   alloc_free_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || flush_i)
       split_alloc_i |-> !split_allocated_i[split_free_slot_i])
   else $error("gna_sched: allocated split slot reused");
 
   planned_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || flush_i)
       split_alloc_i |=> (split_planned_i[$past(
       split_free_slot_i
   )] >= 3'd1) && (split_planned_i[$past(
@@ -154,22 +154,22 @@ module gna_sched_checker
 
   // Gather requests
   request_mask_nonzero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || flush_i)
       greq_valid_i |-> (greq_mask_i != '0))
   else $error("gna_sched: gather request with an empty mask");
 
   request_inside_row :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || flush_i)
       greq_valid_i |-> ((greq_mask_i & ~row_blocks) == '0))
   else $error("gna_sched: gather request for a block outside the row");
 
   request_after_open :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || flush_i)
       greq_valid_i |-> opened_q[greq_core_i][greq_slot_i])
   else $error("gna_sched: gather request before its unit was opened");
 
   request_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || flush_i)
       greq_valid_i && !greq_ready_i |=> greq_valid_i && $stable(
       greq_core_i
   ) && $stable(
@@ -187,23 +187,23 @@ module gna_sched_checker
 
   // Work units
   open_free_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || flush_i)
       open_fire |-> !opened_q[open_core_i][open_slot_i])
   else $error("gna_sched: accumulator slot opened while in use");
 
   open_fields_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || flush_i)
       open_valid_i |-> (open_blocks_i >= 3'd1) && (open_blocks_i <= 3'(BlocksPerSegment))
       && (open_beats_i <= ExpBeatsWidth'((MaxSample + 1) * BlocksPerSegment)))
   else $error("gna_sched: work unit field out of range");
 
   open_split_allocated :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || flush_i)
       open_valid_i && open_split_i |-> split_allocated_i[open_split_slot_i])
   else $error("gna_sched: chunk opened on a free split slot");
 
   open_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || flush_i)
       open_valid_i && !open_ready_i |=> open_valid_i && $stable(
       open_core_i
   ) && $stable(
@@ -222,7 +222,7 @@ module gna_sched_checker
   else $error("gna_sched: work unit open changed before its handshake");
 
   final_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || flush_i)
       final_valid_i && !final_ready_i |=> final_valid_i && $stable(
       final_slot_i
   ))
@@ -230,7 +230,7 @@ module gna_sched_checker
 
   // Tiles
   tile_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || flush_i)
       tile_open_valid_i && !tile_open_ready_i |=> tile_open_valid_i
       && $stable(
       tile_open_first_i
@@ -240,7 +240,7 @@ module gna_sched_checker
   else $error("gna_sched: tile open changed before its handshake");
 
   tile_nonempty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || flush_i)
       tile_open_valid_i |-> (tile_open_vertices_i != '0))
   else $error("gna_sched: empty tile opened");
 

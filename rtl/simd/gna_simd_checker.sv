@@ -92,41 +92,41 @@ module gna_simd_checker
   // Beats only go to open slots that still expect them
   for (genvar core = 0; core < NumCores; core++) begin : g_core
     beat_to_open_slot :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || stop_i)
+    assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || stop_i)
         beat_valid_i[core] |-> collecting_q[core][beat_slot_i[core]])
     else $error("gna_simd: beat to core %0d slot %0d which expects none", core, beat_slot_i[core]);
 
     free_of_busy_slot :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || stop_i)
+    assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || stop_i)
         free_valid_i[core] |-> busy_q[core][free_slot_i[core]]
         && !collecting_q[core][free_slot_i[core]])
     else $error("gna_simd: core %0d freed slot %0d before completion", core, free_slot_i[core]);
   end
 
   open_of_free_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || stop_i)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || stop_i)
       open |-> !busy_q[open_core_i][open_slot_i])
   else $error("gna_simd: open of busy slot %0d in core %0d", open_slot_i, open_core_i);
 
   open_shape :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || stop_i)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || stop_i)
       open |-> open_blocks_i inside {[3'd1 : 3'd4]} && open_degree_i <= DegreeWidth'(MaxSample))
   else $error("gna_simd: open with %0d blocks, degree %0d", open_blocks_i, open_degree_i);
 
   // Each chunk retires once, and a final follows the retirement of every chunk
   retire_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || stop_i)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || stop_i)
       retire_valid_i |-> retired_q[retire_slot_i] < opened_q[retire_slot_i])
   else $error("gna_simd: split slot %0d retired more chunks than opened", retire_slot_i);
 
   final_after_retire :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || stop_i)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || stop_i)
       final_take |-> retired_q[final_slot_i] != '0
       && retired_q[final_slot_i] == opened_q[final_slot_i])
   else $error("gna_simd: final of split slot %0d without all chunks retired", final_slot_i);
 
   final_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || stop_i)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || stop_i)
       final_valid_i && !final_ready_i |=> final_valid_i && $stable(
       final_slot_i
   ))
@@ -137,14 +137,14 @@ module gna_simd_checker
   assign row_blocks_left = blocks_per_row_i - first_block;
 
   abc_write_in_row :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || stop_i)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || stop_i)
       abc_valid_i |-> first_block < blocks_per_row_i && abc_blocks_i != '0
       && BlockCountWidth'(abc_blocks_i) == ((row_blocks_left > BlockCountWidth'(BlocksPerSegment)) ?
       BlockCountWidth'(BlocksPerSegment) : row_blocks_left))
   else $error("gna_simd: ABC write of %0d blocks for segment %0d", abc_blocks_i, abc_segment_i);
 
   abc_write_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || stop_i)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || stop_i)
       abc_valid_i && !abc_ready_i |=> abc_valid_i && $stable(
       abc_bank_i
   ) && $stable(
@@ -155,13 +155,13 @@ module gna_simd_checker
   else $error("gna_simd: ABC write changed before it was accepted");
 
   lanes_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       lanes_active_i <= 9'(NumCores * LanesPerCore))
   else $error("gna_simd: %0d active lanes", lanes_active_i);
 
   // Busy whenever a slot is held
   busy_while_slot_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || stop_i) busy_q != '0 |-> !idle_i)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || stop_i) busy_q != '0 |-> !idle_i)
   else $error("gna_simd: idle while a slot is held");
 
 endmodule
