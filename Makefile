@@ -32,7 +32,7 @@ lint elab test unit formal: | $(BUILD)
 # Synthesis read of the whole design
 elab:
 	@echo "elab: synthesis lint of gna_top"
-	$(ELAB_CMD) 2>&1 | tee $(BUILD)/elab.log
+	$(ELAB_CMD) > $(BUILD)/elab.log 2>&1; status=$$?; cat $(BUILD)/elab.log; exit $$status
 
 $(BUILD)/tb.f: FORCE | $(BUILD)
 	$(PYTHON) dv/flatten_filelist.py $(RTL_F) $(CHECK_F) $(TB_F) > $@

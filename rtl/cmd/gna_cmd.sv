@@ -481,12 +481,14 @@ module gna_cmd
   );
 
   // Register reads
+  logic [15:0][31:0] counter_words;
   logic [31:0] read_data;
   logic read_mapped;
   logic [1:0] pass_field;
   logic [11:0] counter_offset;
 
   assign counter_offset = paddr_i - RegCounterBase;
+  assign counter_words = {32'd0, counters};
 
   always_comb begin
     pass_field = 2'd0;
@@ -518,7 +520,7 @@ module gna_cmd
       default: begin
         if ((paddr_i >= RegCounterBase) && (counter_offset < 12'(4 * NumCounters))
             && (paddr_i[1:0] == 2'd0)) begin
-          read_data = counters[counter_offset[5:2]];
+          read_data = counter_words[counter_offset[5:2]];
         end else begin
           read_mapped = 1'b0;
         end

@@ -20,14 +20,6 @@ module gna_cmd_decode
   localparam logic [DegreeWidth-1:0] MaxThreshold = DegreeWidth'(MaxSample);
   localparam logic [31:0] MaxVertices = 32'h0100_0000;
 
-  function automatic logic [31:0] word_at(input int unsigned offset);
-    return desc_i[offset*8+:32];
-  endfunction
-
-  function automatic logic [63:0] dword_at(input int unsigned offset);
-    return desc_i[offset*8+:64];
-  endfunction
-
   // Blocks of a row of the given length
   function automatic logic [BlockCountWidth-1:0] row_blocks(input logic [FeatureWidth-1:0] length);
     logic [FeatureWidth:0] rounded;
@@ -120,32 +112,32 @@ module gna_cmd_decode
   assign d_out_field = desc_i[8*32'h06+:16];
   assign d_in = d_in_field[FeatureWidth-1:0];
   assign d_out = d_out_field[FeatureWidth-1:0];
-  assign vertex_count = word_at(32'h08);
-  assign dst_first = word_at(32'h0C);
-  assign dst_count = word_at(32'h10);
-  assign src_first = word_at(32'h14);
-  assign src_count = word_at(32'h18);
+  assign vertex_count = desc_i[8*32'h08+:32];
+  assign dst_first = desc_i[8*32'h0C+:32];
+  assign dst_count = desc_i[8*32'h10+:32];
+  assign src_first = desc_i[8*32'h14+:32];
+  assign src_count = desc_i[8*32'h18+:32];
   assign sample_limit = desc_i[8*32'h1C+:6];
   assign threshold = desc_i[8*32'h1C+8+:6];
   assign self_factor = desc_i[8*32'h1C+16+:8];
-  assign seed = word_at(32'h20);
+  assign seed = desc_i[8*32'h20+:32];
   assign agg_scale = desc_i[8*32'h24+:ScaleWidth];
   assign agg_shift = desc_i[8*32'h24+16+:ShiftWidth];
-  assign feat_stride = word_at(32'h28);
-  assign out_stride = word_at(32'h2C);
-  assign inter_stride = word_at(32'h30);
-  assign row_ptr_addr = dword_at(32'h38);
-  assign col_idx_addr = dword_at(32'h40);
-  assign edge_weight_addr = dword_at(32'h48);
-  assign feat_addr = dword_at(32'h50);
-  assign feat_bitmap_addr = dword_at(32'h58);
-  assign weight_addr = dword_at(32'h60);
-  assign bias_addr = dword_at(32'h68);
-  assign scale_addr = dword_at(32'h70);
-  assign out_addr = dword_at(32'h78);
-  assign out_bitmap_addr = dword_at(32'h80);
-  assign inter_addr = dword_at(32'h88);
-  assign inter_bitmap_addr = dword_at(32'h90);
+  assign feat_stride = desc_i[8*32'h28+:32];
+  assign out_stride = desc_i[8*32'h2C+:32];
+  assign inter_stride = desc_i[8*32'h30+:32];
+  assign row_ptr_addr = desc_i[8*32'h38+:64];
+  assign col_idx_addr = desc_i[8*32'h40+:64];
+  assign edge_weight_addr = desc_i[8*32'h48+:64];
+  assign feat_addr = desc_i[8*32'h50+:64];
+  assign feat_bitmap_addr = desc_i[8*32'h58+:64];
+  assign weight_addr = desc_i[8*32'h60+:64];
+  assign bias_addr = desc_i[8*32'h68+:64];
+  assign scale_addr = desc_i[8*32'h70+:64];
+  assign out_addr = desc_i[8*32'h78+:64];
+  assign out_bitmap_addr = desc_i[8*32'h80+:64];
+  assign inter_addr = desc_i[8*32'h88+:64];
+  assign inter_bitmap_addr = desc_i[8*32'h90+:64];
 
   // Row geometry
   logic [BlockCountWidth-1:0] in_blocks;
