@@ -118,8 +118,10 @@ it (see `Errors, abort and drain`_). EXOKAY is treated as OKAY.
 Reset
 ~~~~~
 
-``rst_ni`` passes through a two-stage synchronizer, so the block enters and
-leaves reset two clock edges after the pin changes. While the block is in
+``rst_ni`` is asserted asynchronously and released through a two-stage
+synchronizer, so the block is in reset from the moment the pin falls, even
+before the clock runs, and leaves reset on the second clock edge after the pin
+rises. Every other register of the block is reset synchronously. While the block is in
 reset, every register returns to its reset value, ``pready_o``, ``irq_o``, every
 AXI ``valid`` output, ``rready`` and ``bready`` are low, and no port accepts a
 transfer. The AXI and APB interfaces are reset together with the engine. A
