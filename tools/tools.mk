@@ -12,7 +12,7 @@ EQ_TOOL ?= eqcheck
 sim_run = $(SIM_TOOL) sim -f $(1) --top $(2) --seed $(3) --cache $(BUILD)/sim-cache
 
 # Prefix that the test runner completes with plusargs
-SIM_CMD_PREFIX = $(SIM_TOOL) sim -f $(abspath $(BUILD)/tb.f) --top gna_tb --cache $(abspath $(BUILD)/sim-cache)
+SIM_CMD_PREFIX = $(SIM_TOOL) sim -f $(abspath $(BUILD)/tb.f) --top gna_tb --cache $(abspath $(BUILD)/sim-cache) $(SIM_RANDOM_STATE)
 
 # Random start state for the design under test
 SIM_RANDOM_STATE = --two-state=random:$(SEED) --two-state-module gna_top
@@ -26,6 +26,8 @@ SYNTH_UNITS ?= gna_cmd gna_mem gna_edge gna_sched gna_gather gna_simd gna_abc gn
 SYNTH_TOPS ?= $(SYNTH_UNITS)
 SYNTH_FILES ?= rtl/gna.f
 SYNTH_SDC ?= syn/gna_top.sdc
+SYNTH_BLACKBOXES ?=
+SYNTH_MEMORY_LIMIT ?= 4096
 SYNTH_DIR ?= $(BUILD)/synth
 SYNTH_THREADS ?= $(shell nproc)
 SYNTH_PLATFORM ?= $(FLOW_HOME)/platforms/asap7
@@ -40,16 +42,19 @@ SYNTH_LEFS = $(SYNTH_PLATFORM)/lef/asap7_tech_1x_201209.lef \
 SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF*
 synth_run = $(SYNTH_TOOL) tools/synth.tcl top=$(1) files=$(SYNTH_FILES) sdc=$(SYNTH_SDC) \
   out=$(SYNTH_DIR)/$(1) threads=$(SYNTH_THREADS) defines=GNA_ASAP7 "units=$(SYNTH_UNITS)" \
+  "blackboxes=$(SYNTH_BLACKBOXES)" memory_limit=$(SYNTH_MEMORY_LIMIT) \
   "libs=$(SYNTH_SLOW_LIBS) $(SYNTH_MACRO_LIBS)" "lefs=$(SYNTH_LEFS)" "dont_use=$(SYNTH_DONT_USE)"
-SYNTH_CMD = for top in $(SYNTH_TOPS); do \
-    mkdir -p $(SYNTH_DIR)/$$top && echo "synth: $$top, log in $(SYNTH_DIR)/$$top/synth.log" && \
+SYNTH_CMD = built=; failed=; \
+  for top in $(SYNTH_TOPS); do \
+    mkdir -p $(SYNTH_DIR)/$$top && echo "synth: $$top, log in $(SYNTH_DIR)/$$top/synth.log"; \
     if $(call synth_run,$$top) > $(SYNTH_DIR)/$$top/synth.log 2>&1; then \
-      grep -E '^synth:|FLOW-04[024]' $(SYNTH_DIR)/$$top/synth.log; \
+      grep -E '^synth:|FLOW-04[024]' $(SYNTH_DIR)/$$top/synth.log; built="$$built $$top"; \
     else \
-      tail -n 20 $(SYNTH_DIR)/$$top/synth.log; exit 1; \
+      tail -n 20 $(SYNTH_DIR)/$$top/synth.log; failed="$$failed $$top"; \
     fi; \
   done; \
-  tclsh tools/synth_summary.tcl $(SYNTH_DIR) $(SYNTH_TOPS)
+  if [ -n "$$built" ]; then tclsh tools/synth_summary.tcl $(SYNTH_DIR) $$built; fi; \
+  if [ -n "$$failed" ]; then echo "synth: failed:$$failed"; exit 1; fi
 
 # Routed-netlist equivalence
 EQ_CMD = $(EQ_TOOL) --config
