@@ -1,0 +1,8 @@
+rtl/edge/gna_edge_mulhi.sv
+rtl/edge/gna_edge_sampler.sv
+rtl/edge/gna_edge_rowptr.sv
+rtl/edge/gna_edge_stream.sv
+rtl/edge/gna_edge_fetch.sv
+rtl/edge/gna_edge_bitmap.sv
+rtl/edge/gna_edge_record.sv
+rtl/edge/gna_edge.sv

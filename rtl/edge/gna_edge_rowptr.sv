@@ -1,0 +1,379 @@
+// Row-pointer stream
+
+module gna_edge_rowptr
+  import gna_pkg::*;
+#(
+    parameter  int unsigned Depth      = 32,
+    parameter  int unsigned BurstBeats = 8,
+    localparam int unsigned SlotWidth  = $clog2(Depth)
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        flush_i,
+    input  logic                        start_i,
+    input  logic                        halt_i,
+    input  addr_t                       row_ptr_addr_i,
+    input  vertex_t                     first_i,
+    input  vertex_t                     count_i,
+    input  logic                        degree_zero_i,
+    // Read requests
+    output logic                        req_valid_o,
+    input  logic                        req_ready_i,
+    output addr_t                       req_addr_o,
+    output logic    [ReqBeatsWidth-1:0] req_beats_m1_o,
+    output logic    [    SlotWidth-1:0] req_slot_o,
+    // Read responses
+    input  logic                        rsp_valid_i,
+    input  logic    [    SlotWidth-1:0] rsp_slot_i,
+    input  beat_t                       rsp_data_i,
+    output logic                        rsp_expected_o,
+    // Destination vertices in order
+    output logic                        vertex_valid_o,
+    input  logic                        vertex_ready_i,
+    output vertex_t                     vertex_o,
+    output logic    [             31:0] vertex_base_o,
+    output logic    [             31:0] vertex_degree_o,
+    // Decreasing row pointer
+    output logic                        err_valid_o,
+    output addr_t                       err_addr_o,
+    output logic                        busy_o
+);
+
+  localparam int unsigned PtrWidth = SlotWidth + 1;
+  localparam int unsigned BeatAddrWidth = AddrWidth - 6;
+  localparam int unsigned WordsWidth = VertexWidth + 1;
+  localparam int unsigned WordsPerBeat = BeatBytes / 4;
+  localparam int unsigned VertexDepth = 2;
+
+  typedef enum logic [2:0] {
+    RowIdle,
+    RowSetupStart,
+    RowSetupEnd,
+    RowSetupSpan,
+    RowSetupBeats,
+    RowStream,
+    RowZero
+  } row_state_e;
+
+  row_state_e state_q;
+  logic clear;
+  logic failed_q;
+  logic stopped;
+
+  // Burst issue
+  addr_t start_addr_q;
+  logic [BeatAddrWidth-1:0] end_beat_q;
+  logic [BeatAddrWidth-1:0] span_q;
+  logic [BeatAddrWidth-1:0] next_beat_q;
+  logic [BeatAddrWidth-1:0] beats_left_q;
+  logic [PtrWidth-1:0] alloc_ptr_q;
+  logic [PtrWidth-1:0] read_ptr_q;
+  logic [PtrWidth-1:0] used;
+  logic [ReqBeatsWidth:0] burst;
+  logic issue;
+  logic room_q;
+  logic [Depth-1:0] filled_q;
+  logic [SlotWidth-1:0] rsp_offset;
+
+  // Word walk
+  logic loaded_q;
+  logic first_beat_q;
+  logic [3:0] word_q;
+  logic [WordsWidth-1:0] words_left_q;
+  addr_t word_addr_q;
+  beat_t beat_data;
+  logic [31:0] word;
+  logic load;
+  logic consume;
+  logic consume_last;
+  logic have_prev_q;
+  logic picked_q;
+  logic [31:0] picked_word_q;
+  addr_t picked_addr_q;
+  logic take;
+  logic [31:0] prev_q;
+  logic [32:0] difference;
+  logic decreasing;
+  vertex_t next_vertex_q;
+  vertex_t zero_left_q;
+  logic out_free;
+  logic vertex_push;
+  logic [VertexWidth+63:0] vertex_push_data;
+  logic vertex_full;
+  logic vertex_empty;
+  logic [1:0] unused_vertex_count;
+  logic emit_zero;
+
+  assign clear   = flush_i || start_i;
+  assign stopped = halt_i || failed_q;
+
+  // Sequence the pass
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      state_q <= RowIdle;
+    end else begin
+      unique case (state_q)
+        RowIdle: begin
+          if (start_i) begin
+            state_q <= degree_zero_i ? RowZero : RowSetupStart;
+          end
+        end
+        RowSetupStart: state_q <= RowSetupEnd;
+        RowSetupEnd: state_q <= RowSetupSpan;
+        RowSetupSpan: state_q <= RowSetupBeats;
+        RowSetupBeats: state_q <= RowStream;
+        RowStream: begin
+          if (words_left_q == '0) begin
+            state_q <= RowIdle;
+          end
+        end
+        RowZero: begin
+          if (zero_left_q == '0) begin
+            state_q <= RowIdle;
+          end
+        end
+        default: state_q <= RowIdle;
+      endcase
+    end
+  end
+
+  // Compute the beat span of RP[first .. first + count]
+  always_ff @(posedge clk_i) begin
+    if (state_q == RowSetupStart) begin
+      start_addr_q <= row_ptr_addr_i + AddrWidth'({first_i, 2'b00});
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == RowSetupEnd) begin
+      end_beat_q <= BeatAddrWidth'((start_addr_q + AddrWidth'({count_i, 2'b00})) >> 6);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == RowSetupSpan) begin
+      span_q <= end_beat_q - start_addr_q[AddrWidth-1:6];
+    end
+  end
+
+  // Register the room for a whole burst, so the check stays off the request path. The cycle
+  // after an issue is skipped because the pointers are not yet updated.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear) begin
+      room_q <= 1'b0;
+    end else begin
+      room_q <= !issue && (PtrWidth'(Depth) - used >= PtrWidth'(BurstBeats));
+    end
+  end
+
+  assign used = alloc_ptr_q - read_ptr_q;
+  assign burst = (beats_left_q < BeatAddrWidth'(BurstBeats)) ?
+      (ReqBeatsWidth + 1)'(beats_left_q) : (ReqBeatsWidth + 1)'(BurstBeats);
+  assign req_valid_o = (state_q == RowStream) && (beats_left_q != '0) && !stopped && room_q;
+  assign req_addr_o = {next_beat_q, 6'd0};
+  assign req_beats_m1_o = ReqBeatsWidth'(burst - 1'b1);
+  assign req_slot_o = alloc_ptr_q[SlotWidth-1:0];
+  assign issue = req_valid_o && req_ready_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear) begin
+      beats_left_q <= '0;
+      alloc_ptr_q  <= '0;
+    end else if (state_q == RowSetupBeats) begin
+      beats_left_q <= span_q + 1'b1;
+    end else if (issue) begin
+      beats_left_q <= beats_left_q - BeatAddrWidth'(burst);
+      alloc_ptr_q  <= alloc_ptr_q + PtrWidth'(burst);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == RowSetupBeats) begin
+      next_beat_q <= start_addr_q[AddrWidth-1:6];
+    end else if (issue) begin
+      next_beat_q <= next_beat_q + BeatAddrWidth'(burst);
+    end
+  end
+
+  // Track filled slots
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear) begin
+      filled_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < Depth; i++) begin
+        if (rsp_valid_i && (rsp_slot_i == SlotWidth'(i))) begin
+          filled_q[i] <= 1'b1;
+        end else if (load && (read_ptr_q[SlotWidth-1:0] == SlotWidth'(i))) begin
+          filled_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign rsp_offset = rsp_slot_i - read_ptr_q[SlotWidth-1:0];
+  assign rsp_expected_o = (PtrWidth'(rsp_offset) < used) && !filled_q[rsp_slot_i];
+
+  gna_ram_1r1w #(
+      .Depth(Depth),
+      .Width(BeatWidth)
+  ) u_beats (
+      .clk_i  (clk_i),
+      .we_i   (rsp_valid_i),
+      .waddr_i(rsp_slot_i),
+      .wdata_i(rsp_data_i),
+      .re_i   (load),
+      .raddr_i(read_ptr_q[SlotWidth-1:0]),
+      .rdata_o(beat_data)
+  );
+
+  // Walk the pointer words, loading the next beat as the last word goes
+  assign word = beat_data[32*word_q+:32];
+  assign out_free = !vertex_full;
+  assign consume = (state_q == RowStream) && loaded_q && (words_left_q != '0) && !stopped &&
+      (!picked_q || take);
+  assign consume_last = consume && ((word_q == 4'(WordsPerBeat - 1)) || (words_left_q == 1));
+  assign load = (!loaded_q || consume_last) && filled_q[read_ptr_q[SlotWidth-1:0]] && !stopped;
+
+  // Load the counts in every idle cycle, so they are ready when the walk starts
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      words_left_q <= '0;
+    end else if (state_q == RowIdle) begin
+      words_left_q <= {1'b0, count_i} + 1'b1;
+    end else if (consume) begin
+      words_left_q <= words_left_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear) begin
+      loaded_q     <= 1'b0;
+      first_beat_q <= 1'b1;
+      read_ptr_q   <= '0;
+      have_prev_q  <= 1'b0;
+    end else begin
+      if (load) begin
+        loaded_q     <= 1'b1;
+        first_beat_q <= 1'b0;
+        read_ptr_q   <= read_ptr_q + 1'b1;
+      end else if (consume_last) begin
+        loaded_q <= 1'b0;
+      end
+      if (take) begin
+        have_prev_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      word_q <= '0;
+    end else if (load) begin
+      word_q <= first_beat_q ? start_addr_q[5:2] : 4'd0;
+    end else if (consume) begin
+      word_q <= word_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == RowSetupStart) begin
+      word_addr_q <= row_ptr_addr_i + AddrWidth'({first_i, 2'b00});
+    end else if (consume) begin
+      word_addr_q <= word_addr_q + AddrWidth'(4);
+    end
+  end
+
+  // Register the picked word before the degree subtract
+  assign take = picked_q && (!have_prev_q || out_free) && !stopped;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear) begin
+      picked_q <= 1'b0;
+    end else if (consume) begin
+      picked_q <= 1'b1;
+    end else if (take) begin
+      picked_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (consume) begin
+      picked_word_q <= word;
+      picked_addr_q <= word_addr_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      prev_q <= picked_word_q;
+    end
+  end
+
+  // Form deg = RP[v + 1] - RP[v]
+  assign difference = {1'b0, picked_word_q} - {1'b0, prev_q};
+  assign decreasing = difference[32];
+  assign emit_zero  = (state_q == RowZero) && (zero_left_q != '0) && out_free && !stopped;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      zero_left_q <= '0;
+    end else if (state_q == RowIdle) begin
+      zero_left_q <= count_i;
+    end else if (emit_zero) begin
+      zero_left_q <= zero_left_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      next_vertex_q <= first_i;
+    end else if (emit_zero || (take && have_prev_q)) begin
+      next_vertex_q <= next_vertex_q + 1'b1;
+    end
+  end
+
+  // Queue the vertices so that the sampler's stall does not reach the word walk
+  assign vertex_push = emit_zero || (take && have_prev_q && !decreasing);
+  assign vertex_push_data = emit_zero ? {next_vertex_q, 32'd0, 32'd0} :
+      {next_vertex_q, prev_q, difference[31:0]};
+
+  gna_fifo #(
+      .Width(VertexWidth + 64),
+      .Depth(VertexDepth)
+  ) u_vertex_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(clear),
+      .push_i (vertex_push),
+      .wdata_i(vertex_push_data),
+      .full_o (vertex_full),
+      .pop_i  (vertex_ready_i && !vertex_empty),
+      .rdata_o({vertex_o, vertex_base_o, vertex_degree_o}),
+      .empty_o(vertex_empty),
+      .count_o(unused_vertex_count)
+  );
+
+  assign vertex_valid_o = !vertex_empty;
+
+  // Report a decreasing pointer once and stop the walk
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear) begin
+      err_valid_o <= 1'b0;
+      failed_q    <= 1'b0;
+    end else begin
+      err_valid_o <= take && have_prev_q && decreasing;
+      if (take && have_prev_q && decreasing) begin
+        failed_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take && have_prev_q && decreasing) begin
+      err_addr_o <= picked_addr_q;
+    end
+  end
+
+  assign busy_o = (state_q != RowIdle) || picked_q || !vertex_empty;
+
+endmodule
