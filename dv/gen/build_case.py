@@ -15,7 +15,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "model"))
 
 import gna_model as gm  # noqa: E402
 from features import make_features  # noqa: E402
-from graphs import make_graph  # noqa: E402
+from graphs import Graph, make_graph  # noqa: E402
 from layout import (Allocator, Script, pack_descriptor, write_expect_image,  # noqa: E402
                     write_init_image)
 
@@ -157,7 +157,10 @@ class CaseBuilder:
     # Arrays
 
     def build_graph(self, name, spec):
-        graph = make_graph(self.rng, spec)
+        if spec["kind"] == "explicit":
+            graph = explicit_graph(spec)
+        else:
+            graph = make_graph(self.rng, spec)
         vertices = graph.vertices
         low, high = spec.get("edge_weight_range", [-128, 127])
         weights = self.rng.integers(low, high + 1, size=max(graph.edges, 1)).astype(np.int8)
@@ -181,6 +184,8 @@ class CaseBuilder:
         vertices = graph["vertices"]
         d = spec["d"]
         rows, words = make_features(self.rng, vertices, d, spec)
+        if "set_rows" in spec or "bitmap_rows" in spec:
+            rows, words = edit_features(rows, words, spec)
         stride = gm.padded(d) + spec.get("stride_pad", 0)
         addr = self.alloc.alloc(name + ".rows", vertices * stride)
         block = np.zeros((vertices, stride), dtype=np.uint8)
@@ -255,6 +260,8 @@ class CaseBuilder:
         # Weights, biases and scales
         blocks = gm.column_blocks(d_out)
         weights = self.rng.integers(-128, 128, size=(d_in, 32 * blocks)).astype(np.int8)
+        if "weight_matrix" in job:
+            weights = fixed_weights(job["weight_matrix"], d_in, 32 * blocks)
         layout = np.concatenate([weights[:, 32 * j:32 * (j + 1)].reshape(-1)
                                  for j in range(blocks)])
         weight_addr = self.alloc.alloc(name + ".weight", len(layout))
@@ -282,6 +289,8 @@ class CaseBuilder:
             elif c % 16 == 9:
                 scale, shift = 0, int(self.rng.integers(0, 64))
             scales[c] = scale | shift << 16
+        if "scale_values" in job:
+            scales = fixed_scales(job["scale_values"], d_out)
         if order == 0:
             bias = self.rng.normal(0, p_std / 2, size=d_out).astype(np.int64)
             bias[3::16] = (1 << 31) - 1 - self.rng.integers(0, 1 << 16, size=len(bias[3::16]))
@@ -291,7 +300,8 @@ class CaseBuilder:
             bias[3::16] = (1 << 31) - 1
             bias[7::16] = -(1 << 31)
             bias[11::16] = 1000
-        bias = job.get("bias_values", bias)
+        if "bias_values" in job:
+            bias = np.broadcast_to(np.asarray(job["bias_values"], dtype=np.int64), (d_out,)).copy()
         bias_addr = self.alloc.alloc(name + ".bias", 4 * d_out)
         self.memory.load(bias_addr, np.asarray(bias, dtype="<i4").view(np.uint8))
         scale_addr = self.alloc.alloc(name + ".scale", 4 * d_out)
@@ -476,8 +486,16 @@ class CaseBuilder:
                 self.step_reset(step, planned, state)
             elif op == "clear_error":
                 self.step_clear_error(step, state)
+            elif op == "hold":
+                self.step_hold(step, state)
             elif op == "idle":
                 s.add("wait", step.get("cycles", 100))
+            elif op == "disable":
+                self.step_disable(step, state)
+            elif op == "enable":
+                s.apb_write(REG["CTRL"], CTRL_ENABLE)
+            elif op == "ring_write_busy":
+                self.step_ring_write_busy(step, state)
             else:
                 raise CaseError("unknown step %s" % op)
         if state["pending"] or state["batch"] is not None:
@@ -572,7 +590,7 @@ class CaseBuilder:
             faults.append(chosen)
         return faults
 
-    def run_pending(self, state, abort=None, reset=None):
+    def run_pending(self, state, abort=None, reset=None, single=False):
         """Run pending jobs until the ring halts; abort or reset apply to the first job."""
         outcomes = []
         ring = state["ring"]
@@ -593,7 +611,7 @@ class CaseBuilder:
                 state["irq"] |= 1
                 batch["array_tiles"] += outcome.array_tiles
                 batch["tiles"] += outcome.tiles
-            if abort is not None or reset is not None:
+            if single or abort is not None or reset is not None:
                 break
         return outcomes
 
@@ -615,10 +633,17 @@ class CaseBuilder:
         self.total_timeout += timeout
         label = batch["label"]
         s.comment("wait for %s" % label)
+        if step.get("irq_first"):
+            # Read the ring head as soon as the first job of the batch raises the interrupt
+            first = batch["outcomes"][0]
+            s.add("wait_irq", timeout)
+            s.apb_read(REG["RING_HEAD"], (first["slot"] + 1) % ring.size, 0xFFFF)
+            s.apb_read(REG["IRQ_STATUS"], 2 if first["code"] else 1, 3)
         s.poll(REG["RING_HEAD"], ring.head, 0xFFFF, timeout)
         status = (2 if state["halted"] else 0) | (4 if ring.head == ring.tail else 0)
         s.poll(REG["STATUS"], status, 0x37, 20000)
-        if state["irq"]:
+        irq_enable = number(self.case.get("registers", {}).get("IRQ_ENABLE", 3))
+        if state["irq"] & irq_enable:
             s.add("wait_irq", 1000)
         s.apb_read(REG["IRQ_STATUS"], state["irq"], 3)
         s.apb_write(REG["IRQ_STATUS"], 3)
@@ -660,8 +685,17 @@ class CaseBuilder:
         job = self.jobs[state["pending"][0][0]]
         s.comment("reset during the %s pass" % during)
         s.poll(REG["STATUS"], PASS_CODES[during] << 4 | 1, 0x31, 10 * job["estimate"])
+        if "until" in step:
+            until = step["until"]
+            offsets = dict(REG, **dict(COUNTERS))
+            s.poll(offsets[until["register"]], number(until["value"]),
+                   number(until.get("mask", 0xFFFFFFFF)), 10 * job["estimate"])
         s.add("wait", step.get("delay", 100))
-        s.add("reset", step.get("cycles", 8))
+        if step.get("during_apb"):
+            # Assert reset in the access phase of an ID read
+            s.add("reset_apb", "%x" % REG["ID"], step.get("cycles", 8))
+        else:
+            s.add("reset", step.get("cycles", 8))
         self.run_pending(state, reset=PASS_CODES[during])
         batch = state["batch"]
         batch["outcomes"][-1].update({"code": None, "client": None, "reset": True})
@@ -677,11 +711,78 @@ class CaseBuilder:
         if state["faults"]:
             s.add("clear_inject")
             state["faults"] = []
-        self.setup_registers(new_ring)
+        setup = step.get("setup", "full")
+        if setup == "full":
+            self.setup_registers(new_ring)
+        else:
+            self.quick_setup(new_ring, setup)
         expect = "mem_expect_%d.hex" % len(self.expect_files)
         write_expect_image(self.memory, os.path.join(self.outdir, expect))
         self.expect_files.append(expect)
         s.add("check", expect)
+
+    def quick_setup(self, ring, setup):
+        """Ring setup from the first cycle after reset, without the register checks."""
+        s = self.script
+        if setup == "id_first":
+            s.comment("identifier read in the first cycle after reset")
+            s.apb_read(REG["ID"], RESET_VALUES["ID"])
+        elif setup != "submit_first":
+            raise CaseError("unknown reset setup %s" % setup)
+        s.comment("ring setup")
+        s.apb_write(REG["RING_BASE_LO"], ring.base & 0xFFFFFF00)
+        s.apb_write(REG["RING_BASE_HI"], ring.base >> 32)
+        s.apb_write(REG["RING_SIZE"], ring.size)
+        s.apb_write(REG["IRQ_ENABLE"], 3)
+        s.apb_write(REG["CTRL"], CTRL_ENABLE)
+
+    def step_hold(self, step, state):
+        s = self.script
+        ring = state["ring"]
+        if state["batch"] is not None or not self.batches:
+            raise CaseError("hold must follow a wait")
+        s.comment("ring stays as it is for %d cycles" % step.get("cycles", 2000))
+        s.add("wait", step.get("cycles", 2000))
+        s.apb_read(REG["RING_HEAD"], ring.head, 0xFFFF)
+        status = (2 if state["halted"] else 0) | (4 if ring.head == ring.tail else 0)
+        s.apb_read(REG["STATUS"], status, 0x37)
+        s.apb_read(0x134, len(self.batches[-1]["outcomes"]))
+        expect = "mem_expect_%d.hex" % len(self.expect_files)
+        write_expect_image(self.memory, os.path.join(self.outdir, expect))
+        self.expect_files.append(expect)
+        s.add("check", expect)
+
+    def step_disable(self, step, state):
+        s = self.script
+        ring = state["ring"]
+        job = self.jobs[state["pending"][0][0]]
+        s.comment("clear ENABLE while the first pending job runs")
+        s.poll(REG["STATUS"], PASS_CODES[step.get("pass", "main")] << 4 | 1, 0x31,
+               10 * job["estimate"])
+        s.apb_write(REG["CTRL"], 0)
+        self.run_pending(state, single=True)
+        self.total_timeout += 10 * job["estimate"]
+        s.poll(REG["RING_HEAD"], ring.head, 0xFFFF, 10 * job["estimate"] + 20000)
+        status = (2 if state["halted"] else 0) | (4 if ring.head == ring.tail else 0)
+        s.poll(REG["STATUS"], status, 0x37, 20000)
+        s.comment("no further descriptor is fetched")
+        s.add("wait", step.get("cycles", 3000))
+        s.apb_read(REG["RING_HEAD"], ring.head, 0xFFFF)
+        s.apb_read(REG["STATUS"], status, 0x37)
+
+    def step_ring_write_busy(self, step, state):
+        s = self.script
+        ring = state["ring"]
+        job = self.jobs[state["pending"][0][0]]
+        s.comment("ring registers are kept while a job runs")
+        s.poll(REG["STATUS"], PASS_CODES[step.get("pass", "main")] << 4 | 1, 0x31,
+               10 * job["estimate"])
+        s.apb_write(REG["RING_BASE_LO"], (ring.base ^ 0x5A5A5A00) & 0xFFFFFF00)
+        s.apb_write(REG["RING_BASE_HI"], (ring.base >> 32) ^ 0xA5)
+        s.apb_write(REG["RING_SIZE"], ring.size + 7)
+        s.apb_read(REG["RING_BASE_LO"], ring.base & 0xFFFFFF00)
+        s.apb_read(REG["RING_BASE_HI"], ring.base >> 32, 0xFF)
+        s.apb_read(REG["RING_SIZE"], ring.size, 0xFFFF)
 
     def step_clear_error(self, step, state):
         s = self.script
@@ -706,6 +807,56 @@ class CaseBuilder:
         s.apb_read(REG["ERR_INDEX"], 0, 0xFFFF)
         state["halted"] = False
         state["err"] = (0, 0, 0, 0)
+
+
+def explicit_graph(spec):
+    """Graph from a list of source lists, one per vertex, padded with empty lists."""
+    adjacency = [list(sources) for sources in spec["adjacency"]]
+    adjacency += [[] for _ in range(spec.get("vertices", len(adjacency)) - len(adjacency))]
+    degrees = [len(sources) for sources in adjacency]
+    col = [int(u) for sources in adjacency for u in sources]
+    return Graph(np.concatenate([[0], np.cumsum(degrees)]), col)
+
+
+def edit_features(rows, words, spec):
+    """Rows set by hand ([first, last, value] or [first, last, value, lane0, lane1]) with
+    exact bitmaps for them, then bitmap words set by hand ([first, last, word])."""
+    d = rows.shape[1]
+    rows = rows.copy()
+    words = words.copy()
+    for entry in spec.get("set_rows", []):
+        first, last, value = entry[:3]
+        lanes = slice(*entry[3:5]) if len(entry) > 3 else slice(0, d)
+        width = len(range(d)[lanes])
+        value = np.resize(np.asarray(value, dtype=np.int64), width)
+        rows[first:last, lanes] = value.astype(np.int8)
+        for v in range(first, last):
+            word = 0
+            for b in range((d + 63) // 64):
+                if np.any(rows[v, 64 * b:64 * (b + 1)] != 0):
+                    word |= 1 << b
+            words[v] = np.uint64(word)
+    for first, last, word in spec.get("bitmap_rows", []):
+        words[first:last] = np.uint64(number(word))
+    return rows, words
+
+
+def fixed_weights(spec, rows, columns):
+    """Weight matrix from a fill value, a diagonal and rectangles [k0, k1, c0, c1, value]."""
+    weights = np.full((rows, columns), spec.get("fill", 0), dtype=np.int64)
+    if "diag" in spec:
+        for k in range(min(rows, columns)):
+            weights[k, k] = spec["diag"]
+    for k0, k1, c0, c1, value in spec.get("set", []):
+        weights[k0:k1, c0:c1] = value
+    return weights.astype(np.int8)
+
+
+def fixed_scales(values, d_out):
+    """Scale words from one [scale, shift] pair or a list of pairs, one per channel."""
+    pairs = np.asarray(values, dtype=np.int64).reshape(-1, 2)
+    pairs = np.resize(pairs, (d_out, 2))
+    return (pairs[:, 0] | pairs[:, 1] << 16).astype(np.uint32)
 
 
 def load_case(path):

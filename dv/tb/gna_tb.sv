@@ -71,6 +71,7 @@ module gna_tb;
   // Clock
   initial begin
     clk = 1'b0;
+    #2;
     forever #1 clk = ~clk;
   end
 
@@ -268,6 +269,21 @@ module gna_tb;
     base_write_beats = write_beats;
   endfunction
 
+  // Reset asserted in the access phase of an APB read, which then waits for pready
+  task automatic reset_during_access(input logic [ApbAddrWidth-1:0] offset, int unsigned length);
+    logic [ApbDataWidth-1:0] unused_data;
+    fork
+      u_apb.read(offset, unused_data);
+    join_none
+    @(posedge clk);
+    @(posedge clk);
+    rst_ni <= 1'b0;
+    repeat (length) @(posedge clk);
+    rst_ni <= 1'b1;
+    wait fork;
+    restart_counts();
+  endtask
+
   // Reset pulse, returning in time for an access in the first cycle after reset
   task automatic pulse_reset(int unsigned length);
     @(posedge clk);
@@ -311,6 +327,7 @@ module gna_tb;
       "inject_rd", "inject_wr", "apb_read": format = "hhh";
       "apb_write": format = "hh";
       "poll": format = "hhhd";
+      "reset_apb": format = "hd";
       "perf": format = "sh";
       "clear_inject", "tbcount", "end": format = "";
       default: return 1'b0;
@@ -467,6 +484,14 @@ module gna_tb;
         pulse_reset(int'(number[1]));
       end
 
+      "reset_apb": begin
+        if (number[2] == 0 || number[2] > 64'(MaxLatency)) begin
+          script_error("reset_apb takes 1 to 1000000 cycles");
+          return;
+        end
+        reset_during_access(offset, int'(number[2]));
+      end
+
       "check": begin
         u_mem.compare(join_path(script_folder, words[1]), result);
         if (result < 0) return;
@@ -514,7 +539,10 @@ module gna_tb;
     bit done;
     bit bad;
 
-    rst_ni = 1'b0;
+    // Give the pin a falling edge before the first clock edge, so an
+    // asynchronous reset acts from any start state
+    rst_ni = 1'b1;
+    #1 rst_ni = 1'b0;
     test_mode = $test$plusargs("TEST_MODE") != 0;
     line_number = 0;
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = DefaultMaxCycles;

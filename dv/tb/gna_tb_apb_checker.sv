@@ -25,12 +25,12 @@ module gna_tb_apb_checker
 
   always @(posedge clk_i) reset_history <= {reset_history[1:0], rst_ni};
 
-  // The block follows the pin two edges late
+  // The block enters reset with the pin and leaves it two edges late
   logic in_reset;
   logic operating;
 
   assign in_reset  = reset_history[2:1] === 2'b00;
-  assign operating = reset_history === 3'b111;
+  assign operating = reset_history === 3'b111 && rst_ni === 1'b1;
 
   default clocking @(posedge clk_i);
   endclocking

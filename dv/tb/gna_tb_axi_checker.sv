@@ -66,14 +66,15 @@ module gna_tb_axi_checker
 
   always @(posedge clk_i) reset_history <= {reset_history[1:0], rst_ni};
 
-  // The block follows the pin two edges late, and the memory model follows it at once.
+  // The block enters reset with the pin and leaves it two edges late; the memory
+  // model follows the pin at once.
   logic in_reset;
   logic operating;
   logic model_operating;
 
   assign in_reset = reset_history[2:1] === 2'b00;
-  assign operating = reset_history === 3'b111;
-  assign model_operating = operating && rst_ni === 1'b1;
+  assign operating = reset_history === 3'b111 && rst_ni === 1'b1;
+  assign model_operating = operating;
 
   // Burst shape rule shared by both address channels
   function automatic bit legal_burst(logic [11:0] offset, logic [7:0] length, logic [2:0] size,
@@ -138,38 +139,38 @@ module gna_tb_axi_checker
   else tb_error("AXI rready or bready high while the block is in reset");
 
   // Known controls out of reset
-  assert property (operating |-> !$isunknown({arvalid_i, awvalid_i, wvalid_i, rready_i, bready_i}))
+  assert property (disable iff (rst_ni !== 1'b1) operating |-> !$isunknown({arvalid_i, awvalid_i, wvalid_i, rready_i, bready_i}))
   else tb_error("AXI control output unknown");
 
-  assert property (operating |-> rready_i && bready_i)
+  assert property (disable iff (rst_ni !== 1'b1) operating |-> rready_i && bready_i)
   else tb_error("AXI rready or bready low while the block is out of reset");
 
   // Read address channel
-  assert property (operating && arvalid_i && !arready_i |=> arvalid_i && $stable(ar_payload))
+  assert property (disable iff (rst_ni !== 1'b1) operating && arvalid_i && !arready_i |=> arvalid_i && $stable(ar_payload))
   else tb_error("AXI AR dropped or changed before arready");
 
-  assert property (operating && arvalid_i |-> ar_legal)
+  assert property (disable iff (rst_ni !== 1'b1) operating && arvalid_i |-> ar_legal)
   else tb_error({"AXI illegal read burst ", burst_text(ar_payload)});
 
   // Write address channel
-  assert property (operating && awvalid_i && !awready_i |=> awvalid_i && $stable(aw_payload))
+  assert property (disable iff (rst_ni !== 1'b1) operating && awvalid_i && !awready_i |=> awvalid_i && $stable(aw_payload))
   else tb_error("AXI AW dropped or changed before awready");
 
-  assert property (operating && awvalid_i |-> aw_legal)
+  assert property (disable iff (rst_ni !== 1'b1) operating && awvalid_i |-> aw_legal)
   else tb_error({"AXI illegal write burst ", burst_text(aw_payload)});
 
   // Write data channel
-  assert property (operating && wvalid_i && !wready_i |=> wvalid_i && $stable(w_payload))
+  assert property (disable iff (rst_ni !== 1'b1) operating && wvalid_i && !wready_i |=> wvalid_i && $stable(w_payload))
   else tb_error("AXI W dropped or changed before wready");
 
-  assert property (operating && wvalid_i |-> !$isunknown({wstrb_i, wlast_i}))
+  assert property (disable iff (rst_ni !== 1'b1) operating && wvalid_i |-> !$isunknown({wstrb_i, wlast_i}))
   else tb_error("AXI wstrb or wlast unknown");
 
   // Responses from the memory model
-  assert property (model_operating && rvalid_i && !rready_i |=> rvalid_i && $stable(r_payload))
+  assert property (disable iff (rst_ni !== 1'b1) model_operating && rvalid_i && !rready_i |=> rvalid_i && $stable(r_payload))
   else tb_error("AXI R dropped or changed before rready");
 
-  assert property (model_operating && bvalid_i && !bready_i |=> bvalid_i && $stable(b_payload))
+  assert property (disable iff (rst_ni !== 1'b1) model_operating && bvalid_i && !bready_i |=> bvalid_i && $stable(b_payload))
   else tb_error("AXI B dropped or changed before bready");
 
   // Read IDs and write bursts in flight

@@ -23,7 +23,7 @@ module gna_tb_irq_monitor
   logic operating;
 
   assign in_reset  = reset_history[2:1] === 2'b00;
-  assign operating = reset_history === 3'b111;
+  assign operating = reset_history === 3'b111 && rst_ni === 1'b1;
 
   default clocking @(posedge clk_i);
   endclocking
