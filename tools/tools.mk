@@ -58,3 +58,6 @@ SYNTH_CMD = built=; failed=; \
 
 # Routed-netlist equivalence
 EQ_CMD = $(EQ_TOOL) --config
+
+# Simulation command that takes a file list as its last word
+SIM_CMD_FILELIST = $(SIM_TOOL) sim --top gna_tb --cache $(abspath $(BUILD)/sim-cache) $(SIM_RANDOM_STATE) -f
