@@ -18,6 +18,7 @@ module gna_cmd
     output logic            [31:0] prdata_o,
     output logic                   pslverr_o,
     output logic                   irq_o,
+    output logic                   active_o,
            gna_ctrl_if.cmd         ctrl,
            gna_rd_if.client        desc_rd,
            gna_wr_if.client        status_wr,
@@ -85,6 +86,10 @@ module gna_cmd
   logic busy;
 
   assign busy = (state_q != ST_IDLE);
+
+  // Clock request: a job runs, the ring has work, or an APB access starts
+  assign active_o = busy || psel_i
+      || (enable_q && !err_valid_q && (ring_size_q != '0) && (head_q != tail_q));
   assign apb_access = psel_i && penable_i && rst_ni;
   assign apb_write = apb_access && pwrite_i;
   assign write_ctrl = apb_write && (paddr_i == RegCtrl);
@@ -488,7 +493,7 @@ module gna_cmd
   logic [11:0] counter_offset;
 
   assign counter_offset = paddr_i - RegCounterBase;
-  assign counter_words = {32'd0, counters};
+  assign counter_words  = {32'd0, counters};
 
   always_comb begin
     pass_field = 2'd0;

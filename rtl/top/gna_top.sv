@@ -65,6 +65,15 @@ module gna_top
 );
 
   logic rst_n;
+  logic cmd_active;
+  logic clk_cmd;
+  logic clk_mem;
+  logic clk_edge;
+  logic clk_sched;
+  logic clk_gather;
+  logic clk_simd;
+  logic clk_abc;
+  logic clk_comb;
 
   gna_ctrl_if ctrl ();
   gna_rd_if desc_rd ();
@@ -89,8 +98,97 @@ module gna_top
       .rst_no(rst_n)
   );
 
+  // Unit clock gates: on while a unit holds work, has inputs arriving or has
+  // transactions outstanding, and always in reset and test mode
+  logic in_reset;
+  logic pass_event;
+  logic cmd_en;
+  logic mem_en;
+  logic edge_en;
+  logic sched_en;
+  logic gather_en;
+  logic simd_en;
+  logic abc_en;
+  logic comb_en;
+
+  assign in_reset = !rst_n;
+  assign pass_event = ctrl.pass_start || ctrl.stop;
+
+  assign cmd_en = in_reset || cmd_active || desc_rd.rsp_valid || status_wr.rsp_valid;
+  assign mem_en = in_reset || ctrl.stop || !ctrl.mem_rd_idle || !ctrl.mem_wr_idle
+      || desc_rd.req_valid || edge_rd.req_valid || gather_rd.req_valid || weight_rd.req_valid
+      || status_wr.req_valid || status_wr.data_valid || back_wr.req_valid || back_wr.data_valid
+      || m_axi_rvalid_i || m_axi_bvalid_i;
+  assign edge_en = in_reset || pass_event || !ctrl.edge_idle || edge_rd.rsp_valid;
+  assign sched_en = in_reset || pass_event || !ctrl.sched_idle || rec.valid
+      || (|work.free_valid) || work.retire_valid;
+  assign gather_en = in_reset || pass_event || !ctrl.gather_idle || greq.valid
+      || gather_rd.rsp_valid;
+  assign simd_en = in_reset || pass_event || !ctrl.simd_idle || work.open_valid
+      || work.final_valid || (|beat.valid) || bias.valid;
+  assign abc_en = in_reset || pass_event || !ctrl.abc_idle || tile.open_valid || abc_wr.valid
+      || abc_rd.rd_valid || abc_rd.release_valid;
+  assign comb_en = in_reset || pass_event || !ctrl.comb_idle || abc_rd.tile_valid
+      || weight_rd.rsp_valid || back_wr.rsp_valid;
+
+  gna_clock_gate u_cmd_gate (
+      .clk_i    (clk_i),
+      .en_i     (cmd_en),
+      .test_en_i(test_mode_i),
+      .clk_o    (clk_cmd)
+  );
+
+  gna_clock_gate u_mem_gate (
+      .clk_i    (clk_i),
+      .en_i     (mem_en),
+      .test_en_i(test_mode_i),
+      .clk_o    (clk_mem)
+  );
+
+  gna_clock_gate u_edge_gate (
+      .clk_i    (clk_i),
+      .en_i     (edge_en),
+      .test_en_i(test_mode_i),
+      .clk_o    (clk_edge)
+  );
+
+  gna_clock_gate u_sched_gate (
+      .clk_i    (clk_i),
+      .en_i     (sched_en),
+      .test_en_i(test_mode_i),
+      .clk_o    (clk_sched)
+  );
+
+  gna_clock_gate u_gather_gate (
+      .clk_i    (clk_i),
+      .en_i     (gather_en),
+      .test_en_i(test_mode_i),
+      .clk_o    (clk_gather)
+  );
+
+  gna_clock_gate u_simd_gate (
+      .clk_i    (clk_i),
+      .en_i     (simd_en),
+      .test_en_i(test_mode_i),
+      .clk_o    (clk_simd)
+  );
+
+  gna_clock_gate u_abc_gate (
+      .clk_i    (clk_i),
+      .en_i     (abc_en),
+      .test_en_i(test_mode_i),
+      .clk_o    (clk_abc)
+  );
+
+  gna_clock_gate u_comb_gate (
+      .clk_i    (clk_i),
+      .en_i     (comb_en),
+      .test_en_i(test_mode_i),
+      .clk_o    (clk_comb)
+  );
+
   gna_cmd u_cmd (
-      .clk_i      (clk_i),
+      .clk_i      (clk_cmd),
       .rst_ni     (rst_n),
       .test_mode_i(test_mode_i),
       .psel_i     (psel_i),
@@ -104,6 +202,7 @@ module gna_top
       .prdata_o   (prdata_o),
       .pslverr_o  (pslverr_o),
       .irq_o      (irq_o),
+      .active_o   (cmd_active),
       .ctrl       (ctrl.cmd),
       .desc_rd    (desc_rd.client),
       .status_wr  (status_wr.client),
@@ -111,7 +210,7 @@ module gna_top
   );
 
   gna_mem u_mem (
-      .clk_i          (clk_i),
+      .clk_i          (clk_mem),
       .rst_ni         (rst_n),
       .ctrl           (ctrl.mem),
       .desc_rd        (desc_rd.mem),
@@ -156,7 +255,7 @@ module gna_top
   );
 
   gna_edge u_edge (
-      .clk_i (clk_i),
+      .clk_i (clk_edge),
       .rst_ni(rst_n),
       .ctrl  (ctrl.edge_unit),
       .mem_rd(edge_rd.client),
@@ -164,7 +263,7 @@ module gna_top
   );
 
   gna_sched u_sched (
-      .clk_i (clk_i),
+      .clk_i (clk_sched),
       .rst_ni(rst_n),
       .ctrl  (ctrl.sched),
       .rec   (rec.dst),
@@ -174,7 +273,7 @@ module gna_top
   );
 
   gna_gather u_gather (
-      .clk_i (clk_i),
+      .clk_i (clk_gather),
       .rst_ni(rst_n),
       .ctrl  (ctrl.gather),
       .greq  (greq.dst),
@@ -183,7 +282,7 @@ module gna_top
   );
 
   gna_simd u_simd (
-      .clk_i (clk_i),
+      .clk_i (clk_simd),
       .rst_ni(rst_n),
       .ctrl  (ctrl.simd),
       .work  (work.simd),
@@ -193,7 +292,7 @@ module gna_top
   );
 
   gna_abc u_abc (
-      .clk_i (clk_i),
+      .clk_i (clk_abc),
       .rst_ni(rst_n),
       .ctrl  (ctrl.abc),
       .tile  (tile.abc),
@@ -202,7 +301,7 @@ module gna_top
   );
 
   gna_comb u_comb (
-      .clk_i (clk_i),
+      .clk_i (clk_comb),
       .rst_ni(rst_n),
       .ctrl  (ctrl.comb),
       .abc   (abc_rd.comb),
