@@ -47,6 +47,14 @@ test: $(BUILD)/tb.f unit
 test-all: $(BUILD)/tb.f
 	SIM_CMD="$(SIM_CMD_PREFIX)" $(PYTHON) dv/run_tests.py --all -j $(JOBS) --build $(BUILD)/tests
 
+# Cases that measure the performance targets
+perf: $(BUILD)/tb.f
+	SIM_CMD="$(SIM_CMD_PREFIX)" $(PYTHON) dv/run_tests.py --tag perf -j $(JOBS) --build $(BUILD)/tests
+
+# Deliberate test bugs, each against its catching test
+mutants: | $(BUILD)
+	SIM_CMD_FILELIST="$(SIM_CMD_FILELIST)" $(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants
+
 # Unit testbench of the memory interface
 unit:
 	$(call sim_run,dv/unit/mem/mem.f,gna_mem_tb,$(SEED))
@@ -60,6 +68,26 @@ formal:
 # Full-size synthesis and timing, see tools/README.rst
 synth: | $(BUILD)
 	@$(SYNTH_CMD)
+
+# Line and branch coverage of every case in a Verilator build, see dv/coverage/
+COV_DIR := $(BUILD)/cov
+COV_BIN := $(COV_DIR)/obj/gna_tb_cov
+COV_SOURCES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv $(TB_F) dv/tb/*.sv)
+
+.PHONY: coverage
+
+$(COV_BIN): $(COV_SOURCES)
+	mkdir -p $(COV_DIR)
+	$(PYTHON) dv/flatten_filelist.py $(RTL_F) $(CHECK_F) $(TB_F) > $(COV_DIR)/tb.f
+	verilator --binary --timing --assert --coverage-line --coverage-user -j $(JOBS) \
+	  -f $(COV_DIR)/tb.f --top-module gna_tb -Mdir $(COV_DIR)/obj -o gna_tb_cov
+
+coverage: $(COV_BIN)
+	rm -rf $(COV_DIR)/tests
+	-SIM_CMD="$(abspath $(COV_BIN))" \
+	  $(PYTHON) dv/run_tests.py --all -j $(JOBS) --build $(COV_DIR)/tests
+	$(PYTHON) dv/coverage/cov_report.py --exclude dv/coverage/exclusions.txt \
+	  --binary $(COV_BIN) --out $(COV_DIR)/report $(COV_DIR)/tests
 
 clean:
 	rm -rf $(BUILD)
