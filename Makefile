@@ -64,6 +64,7 @@ formal:
 	cd formal/abc && sby -f abc.sby -d $(CURDIR)/$(BUILD)/formal/abc
 	cd formal/sched && for task in prove prove_full cover; do \
 	  sby -f sched_split.sby -d $(CURDIR)/$(BUILD)/formal/sched_$$task $$task || exit 1; done
+	cd formal/mem && sby -f id_pool.sby -d $(CURDIR)/$(BUILD)/formal/id_pool prove
 
 # Full-size synthesis and timing, see tools/README.rst
 synth: | $(BUILD)

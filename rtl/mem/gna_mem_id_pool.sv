@@ -3,7 +3,9 @@
 module gna_mem_id_pool
   import gna_pkg::*;
 #(
-    localparam int unsigned IdCountWidth = $clog2(NumReadIds + 1),
+    parameter  int unsigned Ids          = NumReadIds,
+    localparam int unsigned IdWidth      = $clog2(Ids),
+    localparam int unsigned IdCountWidth = $clog2(Ids + 1),
     localparam int unsigned NumClients   = 4
 ) (
     input  logic                          clk_i,
@@ -12,9 +14,9 @@ module gna_mem_id_pool
     input  logic                          alloc_i,
     input  rd_client_e                    alloc_client_i,
     output logic                          avail_o,
-    output logic       [  AxiIdWidth-1:0] alloc_id_o,
+    output logic       [     IdWidth-1:0] alloc_id_o,
     input  logic                          release_i,
-    input  logic       [  AxiIdWidth-1:0] release_id_i,
+    input  logic       [     IdWidth-1:0] release_id_i,
     input  rd_client_e                    release_client_i,
     output logic       [  NumClients-1:0] quota_ok_o,
     output logic       [IdCountWidth-1:0] outstanding_o
@@ -24,8 +26,8 @@ module gna_mem_id_pool
   logic [IdCountWidth-1:0] outstanding_q;
   logic [IdCountWidth-1:0] client_count_q[NumClients];
   logic [IdCountWidth-1:0] quota_q[NumClients];
-  logic [IdCountWidth-1:0] quota_cfg[NumClients];
-  logic [AxiIdWidth-1:0] free_head;
+  logic [6:0] quota_cfg[NumClients];
+  logic [IdWidth-1:0] free_head;
   logic fresh_left;
   logic free_empty;
   logic unused_free_full;
@@ -33,13 +35,13 @@ module gna_mem_id_pool
   logic [4*8-1:0] unused_shares;
 
   // Hand out every ID once after reset, then recycle released ones
-  assign fresh_left = (fresh_q != IdCountWidth'(NumReadIds));
+  assign fresh_left = (fresh_q != IdCountWidth'(Ids));
   assign avail_o = fresh_left || !free_empty;
-  assign alloc_id_o = fresh_left ? fresh_q[AxiIdWidth-1:0] : free_head;
+  assign alloc_id_o = fresh_left ? fresh_q[IdWidth-1:0] : free_head;
 
   gna_fifo #(
-      .Width(AxiIdWidth),
-      .Depth(NumReadIds)
+      .Width(IdWidth),
+      .Depth(Ids)
   ) u_free (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -78,17 +80,17 @@ module gna_mem_id_pool
     mem_cfg_i.share_edge, mem_cfg_i.share_gather, mem_cfg_i.share_weight, mem_cfg_i.share_write
   };
 
-  // Clamp the programmed quotas to 1..64
+  // Clamp the programmed quotas to 1..Ids
   always_comb begin
-    quota_cfg[RD_DESC]   = IdCountWidth'(NumReadIds);
+    quota_cfg[RD_DESC]   = 7'(Ids);
     quota_cfg[RD_EDGE]   = mem_cfg_i.quota_edge;
     quota_cfg[RD_GATHER] = mem_cfg_i.quota_gather;
     quota_cfg[RD_WEIGHT] = mem_cfg_i.quota_weight;
     for (int c = 0; c < NumClients; c++) begin
       if (quota_cfg[c] == '0) begin
-        quota_cfg[c] = IdCountWidth'(1);
-      end else if (quota_cfg[c] > IdCountWidth'(NumReadIds)) begin
-        quota_cfg[c] = IdCountWidth'(NumReadIds);
+        quota_cfg[c] = 7'd1;
+      end else if (quota_cfg[c] > 7'(Ids)) begin
+        quota_cfg[c] = 7'(Ids);
       end
     end
   end
@@ -106,7 +108,7 @@ module gna_mem_id_pool
         quota_q[c] <= IdCountWidth'(1);
         client_count_q[c] <= '0;
       end else begin
-        quota_q[c] <= quota_cfg[c];
+        quota_q[c] <= IdCountWidth'(quota_cfg[c]);
         if (take && !give) begin
           client_count_q[c] <= client_count_q[c] + 1'b1;
         end else if (give && !take) begin
