@@ -1,0 +1,132 @@
+Design review
+=============
+
+The plan of the block was reviewed before design work by reviewers who had no
+part in it. They worked concrete cases through the plan and reported faults
+they could show. A second review of the plan added the last four rows. Each row
+gives the failing case, its severity, the fix now in the design, and the test
+or run that covers it. Test names are case files in ``dv/tests/cases/`` and run
+under ``make test-all``; those tagged ``ci`` also run under ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - At d = 16 (one block per row) or 144 (three), a core finalizing vertex v
+       wrote four blocks and overwrote the row of vertex v + 1, finished earlier
+       on another core. Sub-banks by block index put every d = 16 row in one
+       sub-bank.
+     - high
+     - Rows are packed in the buffer at their own block count, address (v -
+       tile base) x blocks per row + b, sub-bank = address mod 4. Only blocks
+       inside the row are written, and padding lanes are written as zero.
+     - ``dims_16``, ``dims_144``, ``dims_4000``
+   * - At d_in = 16 a new 32x32 tile every 16 cycles overwrote shadow
+       registers before their 32-cycle drain ended. An isolated tile at d_in =
+       3,712 stayed enabled for d_in + 93 cycles.
+     - high
+     - Results leave on a per-column bus in completion order with
+       post-processing per column and a byte deskew, without shadow registers.
+       Tiles start at least 32 cycles apart.
+     - ``perf_array_enable`` (d_in 16 and 3,712 with the enable count)
+   * - Threshold 8, sampled degree 32, four chunks. Chunk 0 expects no beats and
+       retires while chunks 1 to 3 wait for accumulator slots, so issued equals
+       retired and the segment was finalized early. With max, a chunk whose only
+       input was a skipped zero block lost that zero.
+     - high
+     - The planned chunk count is recorded when the edges are dealt, and a
+       segment is finalized only when the retired count equals it. Partials
+       carry skipped-zero and contribution flags into the merge.
+     - ``disperse_zero_chunk`` for sum, mean and max; the split slot table
+       proof under ``make formal``
+   * - Combine first with ReLU: neighbours with combined values +50 and -50
+       gave 50 instead of ReLU(0) = 0, and with sum the bias was added once per
+       neighbour.
+     - high
+     - The transform pass requantizes without bias or ReLU. The aggregate pass
+       adds the per-channel bias and applies ReLU after aggregation.
+     - ``combine_first_relu_bias``
+   * - A DECERR on the descriptor fetch, or an error response to the status
+       write, stopped the job, and the stop rule then blocked the status write
+       or retried it, so no interrupt came or the first error was overwritten.
+     - medium
+     - The status write is exempt from the stop rule, the error registers keep
+       the first error, and a failed fetch or status write skips the status
+       record, reports through the registers and raises the interrupt.
+     - ``err_desc_fetch``, ``err_status``
+   * - An interval of 32n + 17 vertices: the short last tile was combined as a
+       full group of 32, writing 15 rows of stale data past the interval.
+     - high
+     - Every tile handover carries its vertex count, partial groups are masked,
+       and nothing past the interval is written.
+     - ``interval_32n17`` (memory after the outputs checked unchanged)
+   * - A run of 32 column indices starting at offset 0xFE0 of a 4 KiB page
+       crossed the page boundary, which AXI forbids. Bursts were split only for
+       feature reads.
+     - high
+     - The memory interface splits every client's read and write bursts at 4 KiB
+       boundaries.
+     - ``page_boundaries``; the testbench's AXI checker asserts that no burst
+       crosses 4 KiB; the memory interface's unit testbench
+   * - Cora shape, d_in = 1,440 and d_out = 128: looping over 64-channel output
+       blocks kept two column blocks live, and the next block's prefetch
+       overwrote one still in use.
+     - high
+     - The column block is the outer loop and vertex groups the inner loop. A
+       weight slot holds one column block and is released after the tile's
+       last group. The write-back writes 32-byte half blocks with strobes.
+     - ``weights_stream``, ``dataset_cora``
+   * - Lane utilization: fills had priority over hits at the window banks, and
+       a 1,024-row window cannot hold the source rows of a 4,096-vertex graph.
+     - medium
+     - Hits win the banks and fills use idle cycles through small per-bank
+       buffers. The tag store sustains one lookup per cycle. The test graph
+       keeps each vertex's sources within the window's reach.
+     - ``perf_lane_utilization``; the figure misses its target (see the
+       README's known issues)
+   * - Read channel busy: with 3-beat rows, short zero-skipped bursts or a
+       bitmap read per edge, 64 IDs held too few beats to cover the latency.
+     - medium
+     - The target is measured with dense rows of 256 bytes and latency of 100 to
+       250 cycles, no bitmap is read with skipping off, and the edge client has
+       an ID quota.
+     - ``perf_read_busy``; the figure misses its target (see the README's known
+       issues)
+   * - A self-loop edge with the self term on: a miss tag without the weight
+       could not tell the two contributions apart.
+     - low
+     - The coefficient travels in the read tag with core, slot and block.
+     - ``self_loop``
+   * - Combine first, aggregate pass: each sum was saturated to INT8 before the
+       bypass added the bias, so a value of 200 with a bias of -100 gave 27
+       instead of 100.
+     - high
+     - The aggregate pass adds the bias in the SIMD finalization after the
+       rounding shift and before the only saturation. The bypass writes rows
+       unchanged.
+     - ``review_bias_saturation``
+   * - A split max vertex whose last chunk reads only zero-skipped rows: the
+       chunk retired at once without passing its zero flag, and the lane gave
+       -5 instead of 0. If it also sent an empty partial, it was counted twice.
+     - high
+     - Every chunk, including one that expects no beats, passes through the
+       merge unit with its flags, and only the merge unit reports retirement.
+     - ``review_max_zero_chunk``, ``disperse_zero_chunk``
+   * - Max aggregation was described as independent of the job order, but
+       neighbours (10, 0) and (0, 10) give 20 aggregate first and 10 combine
+       first.
+     - medium
+     - The specification states that the orders are interchangeable only for
+       sum and mean, and that for max the order is part of the layer.
+     - ``review_max_orders``, ``combine_first_max``
+   * - After an error it was undefined whether the failed descriptor would be
+       rerun or skipped when the host cleared the error.
+     - medium
+     - Every job, failed or not, advances the ring head before the interrupt,
+       and clearing the error resumes at the advanced head. The same rule holds
+       for a fetch error, a status-write error and an abort.
+     - ``review_ring_rule``, ``err_status``, ``err_abort``

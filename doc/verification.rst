@@ -1,0 +1,133 @@
+Verification
+============
+
+The block is verified at its ports. A SystemVerilog testbench drives the APB
+port, answers the AXI port from a memory model, and compares the whole memory
+image after each batch of jobs with the prediction of a transaction-level NumPy
+reference model. Both the model and the tests were written from the interface
+specification without reference to the RTL. Where the two disagreed, the
+specification decided which one was fixed.
+
+Testbench
+---------
+
+``dv/tb/`` holds the testbench:
+
+* an AXI4 memory model with random read and write latency, out-of-order and
+  interleaved read returns, random back-pressure on every channel and SLVERR or
+  DECERR injected by address range;
+* protocol checkers for AXI (stable payloads, no burst across 4 KiB, no read ID
+  reused while outstanding, no write data before its address, nothing valid in
+  reset) and APB, and an interrupt monitor;
+* an APB host and a script interpreter, so that each case is a generated
+  script of register accesses, waits, resets and memory checks;
+* a cycle watchdog that ends a hung run as a failure.
+
+Every top-level run starts the design from a random register state. A memory
+check fails on any masked byte that differs and on any beat written outside
+the expected image, so a stray write fails a case.
+
+Reference model
+---------------
+
+``dv/model/gna_model.py`` is bit-exact. Before quantization its aggregation is
+checked against SciPy's sparse CSR product and its combination against NumPy's
+matrix multiply, and its arithmetic against a scalar rendering of the
+specification's formulas (``dv/model/test_gna_model.py``, run first by every
+test command). ``dv/gen/`` builds graphs (uniform, power law, the dataset
+shapes, explicit), features with zero blocks and their bitmaps, memory layouts,
+descriptors, scripts and expected images.
+
+Test plan
+---------
+
+Cases are the JSON files in ``dv/tests/cases/``. ``make test`` runs those
+tagged ``ci``, and ``make test-all`` runs all of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - Cases
+   * - Aggregation operators, edge weights, self term
+     - ``agg_sum_plain``, ``agg_sum_weights_self``, ``agg_mean_self``,
+       ``agg_max``, ``self_loop``, ``cov_agg_quant_extremes``
+   * - Isolated vertices and sampling
+     - ``degree_zero``, ``sampling_limits``, ``cov_mean_high_degree``
+   * - Row and output widths, tiles
+     - ``dims_16``, ``dims_144``, ``dims_4000``, ``dims_4096``,
+       ``dout_1024``, ``dout_odd16``, ``multi_tile``, ``interval_32n17``,
+       ``cov_tile_sizes``
+   * - Weight streaming and combination back-pressure
+     - ``weights_stream``, ``cov_comb_bound``, ``cov_comb_backlog``
+   * - Disperse mode and the split slot table
+     - ``disperse_threshold``, ``disperse_zero_chunk``,
+       ``review_max_zero_chunk``
+   * - Zero skipping and bitmaps
+     - ``skip_bitmaps``, ``skip_chain``, ``combine_first_skip``
+   * - Combine-first order
+     - ``combine_first_relu_bias``, ``combine_first_max``,
+       ``review_combine_first_bias_saturation``, ``review_max_orders``
+   * - Ring, registers and arbitration
+     - ``chain_ring``, ``cov_ring_control``, ``cov_quota_share_min``,
+       ``cov_quota_share_max``
+   * - Memory behaviour
+     - ``page_boundaries``, ``cov_backpressure_heavy``, ``cov_latency_zero``,
+       ``random_concentrated``, ``random_concentrated_long``, ``random_full``
+   * - Errors and abort
+     - ``err_desc_fetch``, ``err_edge``, ``err_gather``, ``err_weight``,
+       ``err_write``, ``err_status``, ``err_index``, ``err_row_ptr``,
+       ``err_invalid_fields``, ``err_split_vertex``, ``err_combine_first``,
+       ``err_abort``, ``cov_abort_sweep``, ``review_ring_error_*``
+   * - Reset
+     - ``reset_mid_traffic``, ``review_reset_first_cycle`` (reset during an
+       APB access, accesses in the first cycle after reset)
+   * - Dataset shapes
+     - ``dataset_imdb_bin``, ``dataset_cora``, ``dataset_citeseer``
+   * - Performance targets
+     - ``perf_lane_utilization``, ``perf_read_busy``, ``perf_feature_bytes``,
+       ``perf_array_enable`` (``make perf``)
+
+Cover points
+------------
+
+The testbench's AXI checker samples two covergroups, burst length and reads in
+flight on each channel, and response code on each channel, and four cover
+properties: interleaved read returns, a full 16-beat read, and an error
+response on each channel. ``make coverage`` lists which bins were hit. Write
+bursts are single beats by specification, so the longer write-burst bins
+cannot be hit, and EXOKAY is never injected.
+
+Coverage
+--------
+
+``make coverage`` builds the testbench in Verilator with line and user
+coverage, runs every case and reports line and branch coverage per unit,
+without the testbench and checker files. ``dv/coverage/exclusions.txt`` lists
+each excluded point with its reason. The target is 90% of lines and branches.
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on three parts at small sizes, each property
+also written as a concurrent assertion in the unit's bound checker:
+
+* the buffer coordinator with 16-block banks: a bank is written only while
+  filling and read only while draining, never both in one cycle, and never two
+  banks draining (k-induction, complete);
+* the split slot table: the retired count never exceeds the planned count, a
+  segment is finalized only when they are equal and exactly once, and a slot is
+  reused only after its final (k-induction at depth 12, complete, with four and
+  with eight slots), with a cover task;
+* the read ID pool with four IDs: an ID is never handed out while it is in
+  flight, the pool's outstanding count equals the IDs in flight, and an ID is
+  offered exactly when one is free (PDR, complete). The harness assumes what
+  the memory interface's checker asserts, that only IDs in flight return.
+
+Mutants
+-------
+
+``dv/mutants/`` holds 30 deliberate test bugs, one-line faults applied to
+copies of the RTL and run against the case that catches each one (``make
+mutants``). See its README.
