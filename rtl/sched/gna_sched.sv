@@ -12,7 +12,7 @@ module gna_sched
           gna_tile_if.sched tile
 );
 
-  localparam int unsigned RecSlots = 4;
+  localparam int unsigned RecSlots = 8;
   localparam int unsigned RecSlotWidth = $clog2(RecSlots);
   localparam int unsigned EdgeIndexWidth = $clog2(MaxSample);
   localparam int unsigned ChunkBeatsWidth = 6;
@@ -20,10 +20,8 @@ module gna_sched
   localparam int unsigned StoreWidth = VertexWidth + 8 + BitmapWidth;
   localparam int unsigned StoreDepth = RecSlots * MaxSample;
   localparam int unsigned StoreAddrWidth = RecSlotWidth + EdgeIndexWidth;
-  localparam int unsigned UnitDepth = 4;
-  localparam int unsigned UnitCountWidth = $clog2(UnitDepth + 1);
-  localparam int unsigned UnitWidth = RecSlotWidth + SegmentWidth + CoreWidth + AccSlotWidth + 1
-      + ChunkIndexWidth + 1 + VertexWidth + DegreeWidth + 1 + BlocksPerSegment + CoefWidth;
+  localparam int unsigned UnitWidth = RecSlotWidth + SegmentWidth + AccSlotWidth + 1
+      + ChunkIndexWidth + VertexWidth + DegreeWidth + 1 + BlocksPerSegment + CoefWidth;
   localparam int unsigned RequestDepth = 4;
 
   logic flush;
@@ -73,17 +71,12 @@ module gna_sched
   logic [SplitSlots-1:0][2:0] split_retired_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Opened units
+  // Opened units, queued per core
   logic unit_push;
-  logic unit_pop;
-  logic unit_empty;
-  // Space is checked against the count, so the full flag stays open
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unit_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [UnitCountWidth-1:0] unit_count;
+  logic [NumCores-1:0] unit_pop;
+  logic [NumCores-1:0] unit_empty;
   logic [UnitWidth-1:0] unit_wdata;
-  logic [UnitWidth-1:0] unit_rdata;
+  logic [NumCores-1:0][UnitWidth-1:0] unit_rdata;
   logic [RecSlotWidth-1:0] push_rec_slot;
   logic [SegmentWidth-1:0] push_segment;
   logic push_split;
@@ -94,18 +87,16 @@ module gna_sched
   logic push_self;
   logic [BlocksPerSegment-1:0] push_self_blocks;
   coef_t push_self_coef;
-  logic [RecSlotWidth-1:0] head_rec_slot;
-  logic [SegmentWidth-1:0] head_segment;
-  logic [CoreWidth-1:0] head_core;
-  logic [AccSlotWidth-1:0] head_slot;
-  logic head_split;
-  logic [ChunkIndexWidth-1:0] head_chunk;
-  logic head_last;
-  vertex_t head_vertex;
-  logic [DegreeWidth-1:0] head_degree;
-  logic head_self;
-  logic [BlocksPerSegment-1:0] head_self_blocks;
-  coef_t head_self_coef;
+  logic [NumCores-1:0][RecSlotWidth-1:0] head_rec_slot;
+  logic [NumCores-1:0][SegmentWidth-1:0] head_segment;
+  logic [NumCores-1:0][AccSlotWidth-1:0] head_slot;
+  logic [NumCores-1:0] head_split;
+  logic [NumCores-1:0][ChunkIndexWidth-1:0] head_chunk;
+  vertex_t [NumCores-1:0] head_vertex;
+  logic [NumCores-1:0][DegreeWidth-1:0] head_degree;
+  logic [NumCores-1:0] head_self;
+  logic [NumCores-1:0][BlocksPerSegment-1:0] head_self_blocks;
+  coef_t [NumCores-1:0] head_self_coef;
   logic [NumCores-1:0][AccSlots-1:0] acc_busy;
   logic dispatch_pending;
   logic issue_pending;
@@ -221,8 +212,7 @@ module gna_sched
 
   gna_sched_dispatch #(
       .RecSlots(RecSlots),
-      .ChunkBeatsWidth(ChunkBeatsWidth),
-      .UnitDepth(UnitDepth)
+      .ChunkBeatsWidth(ChunkBeatsWidth)
   ) u_dispatch (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -275,56 +265,60 @@ module gna_sched
       .unit_self_o       (push_self),
       .unit_self_blocks_o(push_self_blocks),
       .unit_self_coef_o  (push_self_coef),
-      .unit_count_i      (unit_count),
+      .unit_pop_i        (unit_pop),
       .acc_busy_o        (acc_busy),
       .pending_o         (dispatch_pending)
   );
 
-  // Opened units wait here for their requests
+  // Opened units wait in their core's queue for their requests. The dispatcher counts each
+  // core's queued units against the queue depth.
   assign unit_wdata = {
     push_rec_slot,
     push_segment,
-    work.open_core,
     work.open_slot,
     push_split,
     push_chunk,
-    push_last,
     push_vertex,
     push_degree,
     push_self,
     push_self_blocks,
     push_self_coef
   };
-  assign {
-    head_rec_slot,
-    head_segment,
-    head_core,
-    head_slot,
-    head_split,
-    head_chunk,
-    head_last,
-    head_vertex,
-    head_degree,
-    head_self,
-    head_self_blocks,
-    head_self_coef
-  } = unit_rdata;
 
-  gna_fifo #(
-      .Width(UnitWidth),
-      .Depth(UnitDepth)
-  ) u_unit_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .flush_i(flush),
-      .push_i (unit_push),
-      .wdata_i(unit_wdata),
-      .full_o (unit_full),
-      .pop_i  (unit_pop),
-      .rdata_o(unit_rdata),
-      .empty_o(unit_empty),
-      .count_o(unit_count)
-  );
+  for (genvar c = 0; c < NumCores; c++) begin : g_unit
+    assign {
+      head_rec_slot[c],
+      head_segment[c],
+      head_slot[c],
+      head_split[c],
+      head_chunk[c],
+      head_vertex[c],
+      head_degree[c],
+      head_self[c],
+      head_self_blocks[c],
+      head_self_coef[c]
+    } = unit_rdata[c];
+
+    gna_fifo #(
+        .Width(UnitWidth),
+        .Depth(AccSlots)
+    ) u_unit_fifo (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .flush_i(flush),
+        .push_i (unit_push && (work.open_core == CoreWidth'(c))),
+        .wdata_i(unit_wdata),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .full_o (),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .pop_i  (unit_pop[c]),
+        .rdata_o(unit_rdata[c]),
+        .empty_o(unit_empty[c]),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .count_o()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+  end
 
   gna_sched_issue #(
       .RecSlots(RecSlots),
@@ -332,42 +326,44 @@ module gna_sched
       .StoreWidth(StoreWidth),
       .RequestDepth(RequestDepth)
   ) u_issue (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .flush_i           (flush),
-      .row_mask_i        (row_mask_q),
-      .unit_valid_i      (!unit_empty),
-      .unit_rec_slot_i   (head_rec_slot),
-      .unit_segment_i    (head_segment),
-      .unit_core_i       (head_core),
-      .unit_slot_i       (head_slot),
-      .unit_split_i      (head_split),
-      .unit_chunk_i      (head_chunk),
-      .unit_last_i       (head_last),
-      .unit_vertex_i     (head_vertex),
-      .unit_degree_i     (head_degree),
-      .unit_self_i       (head_self),
-      .unit_self_blocks_i(head_self_blocks),
-      .unit_self_coef_i  (head_self_coef),
-      .unit_pop_o        (unit_pop),
-      .release_o         (release_slot),
-      .release_slot_o    (release_index),
-      .store_re_o        (store_re),
-      .store_raddr_o     (store_raddr),
-      .store_rdata_i     (store_rdata),
-      .greq_valid_o      (greq.valid),
-      .greq_ready_i      (greq.ready),
-      .greq_core_o       (greq.core),
-      .greq_slot_o       (greq.slot),
-      .greq_source_o     (greq.source),
-      .greq_segment_o    (greq.segment),
-      .greq_mask_o       (greq.mask),
-      .greq_coef_o       (greq.coef),
-      .pending_o         (issue_pending)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .flush_i             (flush),
+      .row_mask_i          (row_mask_q),
+      .unit_valid_i        (~unit_empty),
+      .unit_rec_slot_i     (head_rec_slot),
+      .unit_segment_i      (head_segment),
+      .unit_slot_i         (head_slot),
+      .unit_split_i        (head_split),
+      .unit_chunk_i        (head_chunk),
+      .unit_vertex_i       (head_vertex),
+      .unit_degree_i       (head_degree),
+      .unit_self_i         (head_self),
+      .unit_self_blocks_i  (head_self_blocks),
+      .unit_self_coef_i    (head_self_coef),
+      .unit_pop_o          (unit_pop),
+      .unit_push_i         (unit_push),
+      .unit_push_rec_slot_i(push_rec_slot),
+      .unit_push_last_i    (push_last),
+      .release_o           (release_slot),
+      .release_slot_o      (release_index),
+      .store_re_o          (store_re),
+      .store_raddr_o       (store_raddr),
+      .store_rdata_i       (store_rdata),
+      .greq_valid_o        (greq.valid),
+      .greq_ready_i        (greq.ready),
+      .greq_core_o         (greq.core),
+      .greq_slot_o         (greq.slot),
+      .greq_source_o       (greq.source),
+      .greq_segment_o      (greq.segment),
+      .greq_mask_o         (greq.mask),
+      .greq_coef_o         (greq.coef),
+      .pending_o           (issue_pending)
   );
 
   // Busy while any record, unit, split slot or undispatched tile is held
-  assign ctrl.sched_idle = !intake_busy && !dispatch_pending && unit_empty && !issue_pending
+  assign ctrl.sched_idle = !intake_busy && !dispatch_pending && (unit_empty == '1)
+      && !issue_pending
       && (acc_busy == '0) && (split_allocated == '0) && !work.final_valid && !tile_pending;
 
 endmodule

@@ -5,9 +5,8 @@ module gna_sched_dispatch
 #(
     parameter int unsigned RecSlots = 4,
     parameter int unsigned ChunkBeatsWidth = 6,
-    parameter int unsigned UnitDepth = 4,
     localparam int unsigned RecSlotWidth = $clog2(RecSlots),
-    localparam int unsigned UnitCountWidth = $clog2(UnitDepth + 1),
+    localparam int unsigned QueuedWidth = $clog2(AccSlots + 1),
     localparam int unsigned ChunkIndexWidth = $clog2(MaxChunks)
 ) (
     input logic clk_i,
@@ -68,7 +67,7 @@ module gna_sched_dispatch
     output logic unit_self_o,
     output logic [BlocksPerSegment-1:0] unit_self_blocks_o,
     output coef_t unit_self_coef_o,
-    input logic [UnitCountWidth-1:0] unit_count_i,
+    input logic [NumCores-1:0] unit_pop_i,
     // State for idle and checks
     output logic [NumCores-1:0][AccSlots-1:0] acc_busy_o,
     output logic pending_o
@@ -116,7 +115,6 @@ module gna_sched_dispatch
 
   // Units waiting for the open handshake
   localparam int unsigned OpenDepth = 2;
-  localparam int unsigned OpenCountWidth = $clog2(OpenDepth + 1);
   localparam int unsigned OpenWidth = RecSlotWidth + ChunkIndexWidth + 1 + VertexWidth + 1
       + BlocksPerSegment + CoefWidth + CoreWidth + AccSlotWidth + ExpBeatsWidth + 3 + SegmentWidth
       + BlocksPerSegment + DegreeWidth + 1 + SplitSlotWidth + 1 + AbcAddrWidth;
@@ -125,7 +123,6 @@ module gna_sched_dispatch
   logic [OpenWidth-1:0] open_rdata;
   logic open_full;
   logic open_empty;
-  logic [OpenCountWidth-1:0] open_count;
   logic [SplitSlotWidth-1:0] split_slot;
   logic [RecSlotWidth-1:0] b_rec_slot;
   logic [ChunkIndexWidth-1:0] b_chunk;
@@ -142,6 +139,7 @@ module gna_sched_dispatch
   logic [CoreWidth-1:0] next_core_q;
   logic [CoreWidth-1:0] vertex_core_q;
   logic [SplitSlotWidth-1:0] split_slot_q;
+  logic [NumCores-1:0][QueuedWidth-1:0] queued_q;
   logic [NumCores-1:0] core_free;
   logic any_core;
   logic [CoreWidth-1:0] any_core_index;
@@ -149,7 +147,6 @@ module gna_sched_dispatch
   logic [CoreWidth-1:0] core;
   logic [AccSlotWidth-1:0] acc_slot;
   logic split_ok;
-  logic queue_ok;
 
   assign rec_slot = ready_slot_i;
   assign disperse = slot_disperse_i[rec_slot];
@@ -243,7 +240,7 @@ module gna_sched_dispatch
   // Pick the next core with a free accumulator slot, in turn
   always_comb begin
     for (int c = 0; c < NumCores; c++) begin
-      core_free[c] = !(&busy_q[c]);
+      core_free[c] = !(&busy_q[c]) && (queued_q[c] < QueuedWidth'(AccSlots));
     end
     any_core = 1'b0;
     any_core_index = '0;
@@ -269,8 +266,7 @@ module gna_sched_dispatch
   end
 
   assign split_ok = !a_split_first_q || split_free_i;
-  assign queue_ok = (32'(unit_count_i) + 32'(open_count)) < UnitDepth;
-  assign a_take = a_valid_q && !open_full && core_ok && split_ok && queue_ok;
+  assign a_take = a_valid_q && !open_full && core_ok && split_ok;
   assign split_alloc_o = a_take && a_split_first_q;
   assign split_planned_o = a_planned_q;
 
@@ -297,6 +293,20 @@ module gna_sched_dispatch
       end
       if (split_alloc_o) begin
         split_slot_q <= split_free_slot_i;
+      end
+    end
+  end
+
+  // Count each core's units from the choice until their last request. A unit without beats frees
+  // its slot at once and may still wait for issue, so the slot count alone does not bound the
+  // core's unit queue.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      queued_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCores; c++) begin
+        queued_q[c] <= queued_q[c] + QueuedWidth'(a_take && (core == CoreWidth'(c)))
+            - QueuedWidth'(unit_pop_i[c]);
       end
     end
   end
@@ -337,7 +347,9 @@ module gna_sched_dispatch
       .pop_i  (open_fire),
       .rdata_o(open_rdata),
       .empty_o(open_empty),
-      .count_o(open_count)
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   assign {
