@@ -12,7 +12,7 @@ module gna_gather
           gna_beat_if.src    beat
 );
 
-  localparam int unsigned StageDepth = 4;
+  localparam int unsigned StageDepth = 8;
   localparam int unsigned StageCountWidth = $clog2(StageDepth + 1);
   localparam int unsigned MissDepth = 16;
   localparam int unsigned MissCountWidth = $clog2(MissDepth + 1);

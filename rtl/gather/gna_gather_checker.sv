@@ -30,7 +30,7 @@ module gna_gather_checker
     // Read responses
     input logic                      rsp_valid,
     input logic [BeatIndexWidth-1:0] rsp_beat,
-    input logic [               3:0] rsp_spare,
+    input logic [ TagSpareWidth-1:0] rsp_spare,
 
     // Beats
     input logic [NumCores-1:0]                   beat_valid,

@@ -23,6 +23,8 @@ package gna_gather_pkg;
   localparam int unsigned ContextWidth = $clog2(NumContexts);
   localparam int unsigned BlockWidth = 2;
   localparam int unsigned BeatCountWidth = 3;
+  localparam int unsigned TagSpareWidth =
+      ReadTagWidth - ContextWidth - BlockWidth - AccSlotWidth - CoreWidth - CoefWidth;
 
   // Block address in units of 64 bytes
   localparam int unsigned RowAddrWidth = AddrWidth - $clog2(BlockBytes);
@@ -35,12 +37,12 @@ package gna_gather_pkg;
 
   // Read tag of a miss burst; the beat index adds to first_block
   typedef struct packed {
-    logic [ReadTagWidth-ContextWidth-BlockWidth-AccSlotWidth-CoreWidth-CoefWidth-1:0] spare;
-    ctx_t                                                                             ctx;
-    logic [BlockWidth-1:0]                                                            first_block;
-    logic [AccSlotWidth-1:0]                                                          slot;
-    logic [CoreWidth-1:0]                                                             core;
-    coef_t                                                                            coef;
+    logic [TagSpareWidth-1:0] spare;
+    ctx_t                     ctx;
+    logic [BlockWidth-1:0]    first_block;
+    logic [AccSlotWidth-1:0]  slot;
+    logic [CoreWidth-1:0]     core;
+    coef_t                    coef;
   } miss_tag_t;
 
   // Request with missing blocks, waiting for its bursts
