@@ -16,7 +16,7 @@ smtbmc yices
 
 [script]
 prove: read_slang --top gna_sched_split_formal gna_sched_split.sv gna_sched_split_formal.sv
-prove_full: read_slang --top gna_sched_split_formal -G Slots=8 gna_sched_split.sv gna_sched_split_formal.sv
+prove_full: read_slang --top gna_sched_split_formal -G Slots=16 gna_sched_split.sv gna_sched_split_formal.sv
 cover: read_slang --top gna_sched_split_formal gna_sched_split.sv gna_sched_split_formal.sv
 prep -top gna_sched_split_formal
 
