@@ -93,15 +93,33 @@ module gna_simd
   assign open            = work.open_valid && work.open_ready;
 
   for (genvar core = 0; core < NumCores; core++) begin : g_core
+    logic core_open;
+    logic core_release;
+    logic core_en;
+    logic core_clk;
+
+    // Per-core clock: an idle core stops and holds its registers
+    assign core_open = open && (work.open_core == CoreWidth'(core));
+    assign core_release = release_valid && (release_core == CoreWidth'(core));
+    assign core_en = !rst_ni || flush || !core_idle[core] || core_open || beat.valid[core]
+        || core_release;
+
+    gna_clock_gate u_core_gate (
+        .clk_i    (clk_i),
+        .en_i     (core_en),
+        .test_en_i(ctrl.test_mode),
+        .clk_o    (core_clk)
+    );
+
     gna_simd_core #(
         .GroupLanes(GroupLanes)
     ) u_core (
-        .clk_i             (clk_i),
+        .clk_i             (core_clk),
         .rst_ni            (rst_ni),
         .flush_i           (flush),
         .agg_op_i          (ctrl.cfg.agg_op),
         .features_i        (ctrl.cfg.features),
-        .open_i            (open && (work.open_core == CoreWidth'(core))),
+        .open_i            (core_open),
         .open_slot_i       (work.open_slot),
         .open_beats_i      (work.open_beats),
         .open_blocks_i     (work.open_blocks),
@@ -133,7 +151,7 @@ module gna_simd
         .drain_split_slot_o(drain_split_slot[core]),
         .drain_abc_bank_o  (drain_abc_bank[core]),
         .drain_abc_addr_o  (drain_abc_addr[core]),
-        .release_i         (release_valid && (release_core == CoreWidth'(core))),
+        .release_i         (core_release),
         .release_slot_i    (release_slot),
         .free_valid_o      (work.free_valid[core]),
         .free_slot_o       (work.free_slot[core]),
