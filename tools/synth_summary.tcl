@@ -20,7 +20,7 @@ if {$dir eq "" || [llength $tops] == 0} {
   error "synth_summary: expected a folder and at least one top"
 }
 
-set header [format "%-10s %9s %9s %10s %6s %10s %9s %9s %12s %9s" \
+set header [format "%-12s %9s %9s %10s %6s %10s %9s %9s %12s %9s" \
   top cells registers cell_area macros macro_area estimate wns tns failing]
 set lines [list $header]
 foreach top $tops {
@@ -34,19 +34,33 @@ foreach top $tops {
   set wns [field $results {^worst slack (\S+)$} "worst slack" $base/results.txt]
   set tns [field $results {^total negative slack (\S+)$} "total negative slack" $base/results.txt]
 
-  # Macros of the top's own cell table
+  # Cells, area and macros of each module, and of the whole hierarchy
   set usage [read_text $base/cells.txt]
-  set macros 0
-  set macro_area 0.0
-  set in_top 0
+  set modules {}
+  set module ""
   foreach line [split $usage \n] {
-    if {[regexp {^=== (\S+) ===$} $line -> module]} {
-      set in_top [expr {$module eq $top}]
-    } elseif {$in_top && [regexp {^\s*(\d+)\s+(\S+)\s+fake\S+$} $line -> count cell_area]} {
-      incr macros $count
-      set macro_area [expr {$macro_area + $cell_area}]
+    if {[regexp {^=== (.+) ===$} $line -> module]} {
+      lappend modules $module
+      set module_cells($module) 0
+      set module_area($module) 0.0
+      set module_macros($module) 0
+      set module_macro_area($module) 0.0
+    } elseif {$module eq ""} {
+      continue
+    } elseif {[regexp {^\s*(\d+)\s+(\S+)\s+cells$} $line -> count cell_area]} {
+      set module_cells($module) $count
+      set module_area($module) $cell_area
+    } elseif {[regexp {^\s*(\d+)\s+(\S+)\s+fake\S+$} $line -> count cell_area]} {
+      incr module_macros($module) $count
+      set module_macro_area($module) [expr {$module_macro_area($module) + $cell_area}]
     }
   }
+  set whole [expr {"design hierarchy" in $modules ? "design hierarchy" : $top}]
+  if {![info exists module_cells($whole)]} {
+    error "synth_summary: no cell table of $top in $base/cells.txt"
+  }
+  set macros $module_macros($whole)
+  set macro_area $module_macro_area($whole)
 
   # Slack by the layout estimate of the build
   set log [read_text $base/synth.log]
@@ -61,9 +75,21 @@ foreach top $tops {
   # Failing endpoints of the netlist
   set failing [regexp -all -line {^Endpoint } [read_text $base/setup_endpoints.txt]]
 
-  lappend lines [format "%-10s %9d %9d %10.0f %6d %10.0f %9d %9.0f %12.0f %9d" \
+  lappend lines [format "%-12s %9d %9d %10.0f %6d %10.0f %9d %9.0f %12.0f %9d" \
     $top $cells $registers [expr {$area - $macro_area}] $macros $macro_area \
     $estimate $wns $tns $failing]
+
+  # Kept modules of the top, one line each
+  if {$whole ne $top} {
+    foreach module $modules {
+      if {$module eq $whole} {
+        continue
+      }
+      lappend lines [format "%-12s %9d %9s %10.0f %6d %10.0f" "  $module" $module_cells($module) - \
+        [expr {$module_area($module) - $module_macro_area($module)}] \
+        $module_macros($module) $module_macro_area($module)]
+    }
+  }
 }
 
 set channel [open $dir/summary.txt w]
