@@ -45,11 +45,15 @@ test: $(BUILD)/tb.f unit
 
 # Every defined case
 test-all: $(BUILD)/tb.f
-	SIM_CMD="$(SIM_CMD_PREFIX)" $(PYTHON) dv/run_tests.py --all -j $(JOBS) --build $(BUILD)/tests
+	SIM_CMD="$(SIM_CMD_PREFIX)" $(PYTHON) dv/run_tests.py --all --exclude-tag dataset_full -j $(JOBS) --build $(BUILD)/tests
 
 # Cases that measure the performance targets
 perf: $(BUILD)/tb.f
 	SIM_CMD="$(SIM_CMD_PREFIX)" $(PYTHON) dv/run_tests.py --tag perf -j $(JOBS) --build $(BUILD)/tests
+
+# Whole dataset-shaped graphs in both job orders, too long for the fast set
+datasets: $(BUILD)/tb.f
+	SIM_CMD="$(SIM_CMD_PREFIX)" $(PYTHON) dv/run_tests.py --tag dataset_full -j $(JOBS) --build $(BUILD)/tests
 
 # Deliberate test bugs, each against its catching test
 mutants: | $(BUILD)
@@ -86,7 +90,7 @@ $(COV_BIN): $(COV_SOURCES)
 coverage: $(COV_BIN)
 	rm -rf $(COV_DIR)/tests
 	-SIM_CMD="$(abspath $(COV_BIN))" \
-	  $(PYTHON) dv/run_tests.py --all -j $(JOBS) --build $(COV_DIR)/tests
+	  $(PYTHON) dv/run_tests.py --all --exclude-tag dataset_full -j $(JOBS) --build $(COV_DIR)/tests
 	$(PYTHON) dv/coverage/cov_report.py --exclude dv/coverage/exclusions.txt \
 	  --binary $(COV_BIN) --out $(COV_DIR)/report $(COV_DIR)/tests
 
