@@ -8,6 +8,11 @@ list. A mutant is killed when its test fails (a mismatch, an assertion or the
 testbench's cycle watchdog); a build error or a wall-clock time-out is not a
 kill. With --discover, a mutant without a test is run against the fast cases
 until one fails, and that case is written into the table.
+
+A test of the form eqy:MODULE is an equivalence proof instead of a case: the
+mutated module is compared with the original by the open equivalence checker
+(command in EQY_CMD, eqy by default) and the row counts only if the proof
+passes. It is meant for faults that no stimulus can reveal.
 """
 
 import argparse
@@ -37,21 +42,28 @@ def write_table(rows):
     TABLE.write_text("\n".join(out) + "\n")
 
 
+def flat_list(*filelists):
+    return subprocess.run(
+        [sys.executable, str(ROOT / "dv" / "flatten_filelist.py")] + list(filelists), cwd=ROOT,
+        capture_output=True, text=True, check=True).stdout.splitlines()
+
+
 def mutate(row, build):
     source = ROOT / row["file"]
     lines = source.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    # Follow a line that moved: take the occurrence nearest to the recorded number
+    recorded = int(row["line"]) - 1
+    matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
         return None, "line gone"
+    index = min(matches, key=lambda number: abs(number - recorded))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     folder = build / row["id"]
     folder.mkdir(parents=True, exist_ok=True)
     copy = folder / source.name
     copy.write_text("".join(lines))
-    flat = subprocess.run(
-        [sys.executable, str(ROOT / "dv" / "flatten_filelist.py"), "rtl/gna.f", "rtl/gna_checkers.f",
-         "dv/tb/tb.f"], cwd=ROOT, capture_output=True, text=True, check=True).stdout.splitlines()
+    flat = flat_list("rtl/gna.f", "rtl/gna_checkers.f", "dv/tb/tb.f")
     flat = [str(copy) if line == str(source) else line for line in flat]
     filelist = folder / "tb.f"
     filelist.write_text("\n".join(flat) + "\n")
@@ -77,6 +89,37 @@ def run_case(row, case, filelist, build, timeout):
     return "killed"
 
 
+def prove_equivalent(row, top, build, timeout):
+    """Compare the mutated module with the original one by an equivalence proof."""
+    folder = build / row["id"]
+    source = ROOT / row["file"]
+    copy = folder / source.name
+    gold = flat_list("rtl/gna.f")
+    gate = [str(copy) if line == str(source) else line for line in gold]
+    if gate == gold:
+        return "not proven (%s is not in rtl/gna.f)" % row["file"]
+    sections = []
+    for name, files in (("gold", gold), ("gate", gate)):
+        sections += ["[%s]" % name, "plugin -i slang",
+                     "read_slang %s --top %s" % (" ".join(files), top), "prep -top %s" % top, ""]
+    sections += ["[strategy sat]", "use sat", "depth 1", ""]
+    config = folder / "equivalence.eqy"
+    config.write_text("\n".join(sections))
+    command = os.environ.get("EQY_CMD", "eqy").split() + ["-f", "-d", str(folder / "eqy"),
+                                                        str(config)]
+    try:
+        proc = subprocess.run(command, cwd=folder, capture_output=True, text=True,
+                              timeout=timeout, check=False)
+    except subprocess.TimeoutExpired:
+        return "not proven (time-out)"
+    except OSError as error:
+        return "not proven (%s)" % error
+    (folder / "equivalence.log").write_text(proc.stdout + proc.stderr)
+    if proc.returncode == 0 and "Successfully proved designs equivalent" in proc.stdout:
+        return "proven equivalent"
+    return "not proven (exit %d, see %s)" % (proc.returncode, folder / "equivalence.log")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build/mutants")
@@ -92,7 +135,7 @@ def main():
 
     build = (ROOT / args.build).resolve()
     rows = read_table()
-    killed = survived = waived = 0
+    killed = survived = waived = proven = 0
     for row in rows:
         if args.ids and row["id"] not in args.ids:
             continue
@@ -110,6 +153,15 @@ def main():
             print("%s has no catching test yet" % row["id"])
             survived += 1
             continue
+        if row["test"].startswith("eqy:"):
+            outcome = prove_equivalent(row, row["test"][len("eqy:"):], build, args.timeout)
+            print("%s %s:%s %s -> %s: %s" % (row["id"], row["file"], row["line"], row["operator"],
+                                             row["test"], outcome), flush=True)
+            if outcome == "proven equivalent":
+                proven += 1
+            else:
+                survived += 1
+            continue
         outcome = "survived"
         for case in cases:
             outcome = run_case(row, case, filelist, build, args.timeout)
@@ -124,7 +176,8 @@ def main():
             survived += 1
     if args.discover:
         write_table(rows)
-    print("%d passed, %d failed" % (killed + waived, survived))
+    print("%d killed, %d proven equivalent, %d waived" % (killed, proven, waived))
+    print("%d passed, %d failed" % (killed + proven + waived, survived))
     return 1 if survived else 0
 
 
