@@ -103,7 +103,6 @@ module gna_mem
   logic [ReqBeatsWidth-1:0] arb_beats_m1[NumRequesters];
   logic [NumRequesters-1:0] arb_grant;
   logic ar_open;
-  logic aw_open;
   logic aw_space;
 
   // Read IDs
@@ -271,20 +270,20 @@ module gna_mem
       .idle_o          (wr_buf_idle[WR_BACK])
   );
 
-  // Offer pieces whose address channel, ID and quota are free
-  assign aw_open = aw_reg_open && aw_space;
+  // Offer pieces whose ID, quota and write queue room are free. Stop and the
+  // address channel readies arrive late, so the arbiter applies them last.
 
   always_comb begin
     for (int c = 0; c < NumReaders; c++) begin
-      arb_want[c] = rd_piece_valid[c] && !ctrl.stop;
+      arb_want[c] = rd_piece_valid[c];
       read_ok[c] = arb_want[c] && id_avail && quota_ok[c];
-      arb_req[c] = read_ok[c] && ar_open;
+      arb_req[c] = read_ok[c];
       arb_beats_m1[c] = rd_piece_beats_m1[c];
     end
     arb_want[ReqStatus] = wr_piece_valid[WR_STATUS];
-    arb_want[ReqBack] = wr_piece_valid[WR_BACK] && !ctrl.stop;
-    arb_req[ReqStatus] = arb_want[ReqStatus] && aw_open;
-    arb_req[ReqBack] = arb_want[ReqBack] && aw_open;
+    arb_want[ReqBack] = wr_piece_valid[WR_BACK];
+    arb_req[ReqStatus] = arb_want[ReqStatus] && aw_space;
+    arb_req[ReqBack] = arb_want[ReqBack] && aw_space;
     arb_beats_m1[ReqStatus] = wr_piece_beats_m1[WR_STATUS];
     arb_beats_m1[ReqBack] = wr_piece_beats_m1[WR_BACK];
   end
@@ -297,6 +296,9 @@ module gna_mem
       .read_ok_i  (read_ok),
       .read_pick_o(read_pick),
       .req_i      (arb_req),
+      .ar_open_i  (ar_open),
+      .aw_open_i  (aw_reg_open),
+      .stop_i     (ctrl.stop),
       .beats_m1_i (arb_beats_m1),
       .grant_o    (arb_grant)
   );

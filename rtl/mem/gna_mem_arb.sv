@@ -16,6 +16,9 @@ module gna_mem_arb
     input  logic     [   NumReaders-1:0] read_ok_i,
     output logic     [  SharedWidth-1:0] read_pick_o,
     input  logic     [NumRequesters-1:0] req_i,
+    input  logic                         ar_open_i,
+    input  logic                         aw_open_i,
+    input  logic                         stop_i,
     input  logic     [ReqBeatsWidth-1:0] beats_m1_i [NumRequesters],
     output logic     [NumRequesters-1:0] grant_o
 );
@@ -30,20 +33,26 @@ module gna_mem_arb
 
   localparam int unsigned SharedMap[NumShared] = '{ReqEdge, ReqGather, ReqWeight, ReqBack};
 
+  typedef struct packed {
+    logic [NumRequesters-1:0] grant;
+    logic                     charged;
+    logic [SharedWidth-1:0]   turn;
+    logic [SpentWidth-1:0]    spent;
+  } decision_t;
+
   logic [7:0] share_cfg[NumShared];
   logic [7:0] share_q[NumShared];
   logic [SharedWidth-1:0] turn_q;
   logic [SpentWidth-1:0] spent_q;
   logic [NumShared-1:0] shared_want;
-  logic [NumShared-1:0] shared_req;
   logic [NumShared-1:0] shared_read_ok;
   logic [SharedWidth-1:0] read_slot;
   logic [ReqBeatsWidth-1:0] shared_beats_m1[NumShared];
-  logic [SharedWidth-1:0] pick;
-  logic picked;
-  logic shared_grant;
-  logic charged;
-  logic [SpentWidth-1:0] spent;
+  logic [NumRequesters-1:0] read_mask;
+  logic [NumRequesters-1:0] write_mask;
+  decision_t decisions[4];
+  decision_t decision;
+  logic [NumRequesters-1:0] allowed;
   logic [3*7-1:0] unused_quotas;
 
   assign unused_quotas = {mem_cfg_i.quota_edge, mem_cfg_i.quota_gather, mem_cfg_i.quota_weight};
@@ -66,20 +75,10 @@ module gna_mem_arb
     end
   end
 
-  // Pick the first shared requester from the current turn onward
   always_comb begin
     for (int s = 0; s < NumShared; s++) begin
-      shared_req[s] = req_i[SharedMap[s]];
       shared_want[s] = want_i[SharedMap[s]];
       shared_beats_m1[s] = beats_m1_i[SharedMap[s]];
-    end
-    pick   = turn_q;
-    picked = 1'b0;
-    for (int k = 0; k < NumShared; k++) begin
-      if (!picked && shared_req[turn_q+SharedWidth'(k)]) begin
-        pick   = turn_q + SharedWidth'(k);
-        picked = 1'b1;
-      end
     end
   end
 
@@ -98,40 +97,80 @@ module gna_mem_arb
     read_pick_o = read_ok_i[ReqDesc] ? SharedWidth'(ReqDesc) : read_slot + 1'b1;
   end
 
-  // Give descriptor and status requests precedence
-  always_comb begin
-    grant_o = '0;
-    shared_grant = 1'b0;
-    if (req_i[ReqDesc]) begin
-      grant_o[ReqDesc] = 1'b1;
-    end else if (req_i[ReqStatus]) begin
-      grant_o[ReqStatus] = 1'b1;
+  // Give descriptor and status requests precedence, then pick the first shared
+  // requester from the current turn onward. Charge the granted beats and pass
+  // the turn once the share is spent. A grant made while the holder of the turn
+  // waits for an ID or a free channel is not charged, so a client that is only
+  // blocked keeps its turn.
+  function automatic decision_t arbitrate(logic [NumRequesters-1:0] req);
+    decision_t result;
+    logic [NumShared-1:0] shared_req;
+    logic [SharedWidth-1:0] pick;
+    logic picked;
+    logic [SpentWidth-1:0] spent;
+
+    for (int s = 0; s < NumShared; s++) begin
+      shared_req[s] = req[SharedMap[s]];
+    end
+    pick   = turn_q;
+    picked = 1'b0;
+    for (int k = 0; k < NumShared; k++) begin
+      if (!picked && shared_req[turn_q+SharedWidth'(k)]) begin
+        pick   = turn_q + SharedWidth'(k);
+        picked = 1'b1;
+      end
+    end
+
+    result.grant   = '0;
+    result.charged = 1'b0;
+    if (req[ReqDesc]) begin
+      result.grant[ReqDesc] = 1'b1;
+    end else if (req[ReqStatus]) begin
+      result.grant[ReqStatus] = 1'b1;
     end else if (picked) begin
       for (int s = 0; s < NumShared; s++) begin
-        grant_o[SharedMap[s]] = (pick == SharedWidth'(s));
+        result.grant[SharedMap[s]] = (pick == SharedWidth'(s));
       end
-      shared_grant = 1'b1;
+      result.charged = (pick == turn_q) || !shared_want[turn_q];
+    end
+
+    spent = ((pick == turn_q) ? spent_q : '0) + SpentWidth'(shared_beats_m1[pick]) + 1'b1;
+    if (spent >= SpentWidth'(share_q[pick])) begin
+      result.turn  = pick + 1'b1;
+      result.spent = '0;
+    end else begin
+      result.turn  = pick;
+      result.spent = spent;
+    end
+    return result;
+  endfunction
+
+  // Decide for each state of the AR and AW channels, and let their late
+  // readies only choose. During stop only the status writer may be granted.
+  for (genvar r = 0; r < NumRequesters; r++) begin : g_mask
+    assign read_mask[r]  = (r < NumReaders);
+    assign write_mask[r] = (r == ReqStatus) || (r == ReqBack);
+  end
+
+  always_comb begin
+    for (int c = 0; c < 4; c++) begin
+      logic [NumRequesters-1:0] closed;
+      closed = (c[1] ? '0 : read_mask) | (c[0] ? '0 : write_mask);
+      decisions[c] = arbitrate(req_i & ~closed);
     end
   end
 
-  // Charge the granted beats and pass the turn once the share is spent. A grant
-  // made while the holder of the turn waits for an ID or a free channel is not
-  // charged, so a client that is only blocked keeps its turn.
-  assign spent   = ((pick == turn_q) ? spent_q : '0) + SpentWidth'(shared_beats_m1[pick]) + 1'b1;
-  assign charged = shared_grant && ((pick == turn_q) || !shared_want[turn_q]);
+  assign decision = decisions[{ar_open_i, aw_open_i}];
+  assign allowed  = stop_i ? NumRequesters'(1 << ReqStatus) : '1;
+  assign grant_o  = decision.grant & allowed;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       turn_q  <= '0;
       spent_q <= '0;
-    end else if (charged) begin
-      if (spent >= SpentWidth'(share_q[pick])) begin
-        turn_q  <= pick + 1'b1;
-        spent_q <= '0;
-      end else begin
-        turn_q  <= pick;
-        spent_q <= spent;
-      end
+    end else if (decision.charged && !stop_i) begin
+      turn_q  <= decision.turn;
+      spent_q <= decision.spent;
     end
   end
 

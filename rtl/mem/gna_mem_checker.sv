@@ -13,6 +13,8 @@ module gna_mem_checker
     input mem_cfg_t                      mem_cfg,
     input logic                          ar_grant,
     input logic                          aw_grant,
+    input logic                          ar_open,
+    input logic                          aw_open,
     input rd_client_e                    ar_client,
     input logic       [  AxiIdWidth-1:0] id_alloc,
     input logic                          id_avail,
@@ -153,6 +155,14 @@ module gna_mem_checker
   assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) !aw_grant || wr_piece_grant[aw_client])
   else $error("gna_mem: AW payload taken from a writer that was not granted");
 
+  ar_grant_open :
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) !ar_grant || ar_open)
+  else $error("gna_mem: AR granted while the AR register is held");
+
+  aw_grant_open :
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) !aw_grant || aw_open)
+  else $error("gna_mem: AW granted while the AW register is held");
+
   one_address_per_cycle :
   assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) !(ar_grant && aw_grant))
   else $error("gna_mem: AR and AW granted in one cycle");
@@ -249,6 +259,8 @@ bind gna_mem gna_mem_checker u_checker (
     .mem_cfg          (ctrl.mem_cfg),
     .ar_grant         (ar_grant),
     .aw_grant         (aw_grant),
+    .ar_open          (u_ar_reg.open_o),
+    .aw_open          (u_aw_reg.open_o),
     .ar_client        (ar_client),
     .id_alloc         (id_alloc),
     .id_avail         (id_avail),
