@@ -170,10 +170,33 @@ module gna_cmd
     end
   end
 
-  assign bias.valid = desc_rd.rsp_valid && !desc_rd.rsp_err
+  // Register bias beats before they leave the unit
+  logic bias_valid_q;
+  logic [5:0] bias_index_q;
+  beat_t bias_data_q;
+  logic bias_take;
+
+  assign bias_take = desc_rd.rsp_valid && !desc_rd.rsp_err
       && (state_q inside {ST_BIAS, ST_BIAS_WAIT});
-  assign bias.index = desc_rd.rsp_tag[5:0] + 6'(desc_rd.rsp_beat);
-  assign bias.data = desc_rd.rsp_data;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      bias_valid_q <= 1'b0;
+    end else begin
+      bias_valid_q <= bias_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bias_take) begin
+      bias_index_q <= desc_rd.rsp_tag[5:0] + 6'(desc_rd.rsp_beat);
+      bias_data_q  <= desc_rd.rsp_data;
+    end
+  end
+
+  assign bias.valid = bias_valid_q;
+  assign bias.index = bias_index_q;
+  assign bias.data  = bias_data_q;
 
   // Status record
   beat_t status_beat;
