@@ -75,7 +75,8 @@ module gna_edge_fetch
   } entry_t;
 
   localparam int unsigned EntryWidth = $bits(entry_t);
-  localparam int unsigned ItemWidth = 2 + DegreeWidth + VertexWidth + 32;
+  localparam int unsigned LowWidth = AddrWidth / 2;
+  localparam int unsigned ItemWidth = 2 + DegreeWidth + VertexWidth + 32 + 2 * (LowWidth + 1);
   localparam int unsigned ItemDepth = 2;
 
   // Item queue
@@ -88,6 +89,10 @@ module gna_edge_fetch
   logic [DegreeWidth-1:0] queue_count;
   vertex_t queue_vertex;
   logic [31:0] queue_position;
+  logic [LowWidth:0] item_index_low;
+  logic [LowWidth:0] item_weight_low;
+  logic [LowWidth:0] queue_index_low;
+  logic [LowWidth:0] queue_weight_low;
 
   // Address stage
   logic a_valid_q;
@@ -139,22 +144,46 @@ module gna_edge_fetch
   logic r3_last_q;
   logic [DegreeWidth-1:0] r3_count_q;
   vertex_t r3_vertex_q;
-  logic [31:0] r3_position_q;
+  logic [LowWidth:0] r3_error_low_q;
+  logic [AddrWidth-LowWidth-1:0] r3_error_high_q;
+  addr_t position_offset;
   logic signed [7:0] r3_weight_q;
+
+  // Add the address halves on either side of the queue
+  assign item_index_low = col_idx_addr_i[LowWidth+1:2]
+      + (LowWidth + 1)'(item_position_i[LowWidth-1:0]);
+  assign item_weight_low = edge_weight_addr_i[LowWidth-1:0]
+      + (LowWidth + 1)'(item_position_i[LowWidth-1:0]);
 
   // Queue the items so that the allocator's stall does not reach the sampler pipeline
   gna_fifo #(
       .Width(ItemWidth),
       .Depth(ItemDepth)
   ) u_item_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
       .flush_i(clear_i),
-      .push_i (item_valid_i && !item_full),
-      .wdata_i({item_head_i, item_last_i, item_count_i, item_vertex_i, item_position_i}),
-      .full_o (item_full),
-      .pop_i  (a_load && queue_valid),
-      .rdata_o({queue_head, queue_last, queue_count, queue_vertex, queue_position}),
+      .push_i(item_valid_i && !item_full),
+      .wdata_i({
+        item_head_i,
+        item_last_i,
+        item_count_i,
+        item_vertex_i,
+        item_position_i,
+        item_index_low,
+        item_weight_low
+      }),
+      .full_o(item_full),
+      .pop_i(a_load && queue_valid),
+      .rdata_o({
+        queue_head,
+        queue_last,
+        queue_count,
+        queue_vertex,
+        queue_position,
+        queue_index_low,
+        queue_weight_low
+      }),
       .empty_o(item_empty),
       .count_o(unused_item_count)
   );
@@ -174,12 +203,22 @@ module gna_edge_fetch
 
   always_ff @(posedge clk_i) begin
     if (a_load && queue_valid) begin
-      a_head_q        <= queue_head;
-      a_last_q        <= queue_last;
-      a_count_q       <= queue_count;
-      a_key_q         <= queue_head ? queue_vertex : queue_position;
-      a_index_addr_q  <= col_idx_addr_i[AddrWidth-1:2] + (AddrWidth - 2)'(queue_position);
-      a_weight_addr_q <= edge_weight_addr_i + AddrWidth'(queue_position);
+      a_head_q <= queue_head;
+      a_last_q <= queue_last;
+      a_count_q <= queue_count;
+      a_key_q <= queue_head ? queue_vertex : queue_position;
+      a_index_addr_q <= {
+        col_idx_addr_i[AddrWidth-1:LowWidth+2]
+            + (AddrWidth - LowWidth - 2)'(queue_position[31:LowWidth])
+            + (AddrWidth - LowWidth - 2)'(queue_index_low[LowWidth]),
+        queue_index_low[LowWidth-1:0]
+      };
+      a_weight_addr_q <= {
+        edge_weight_addr_i[AddrWidth-1:LowWidth]
+            + (AddrWidth - LowWidth)'(queue_position[31:LowWidth])
+            + (AddrWidth - LowWidth)'(queue_weight_low[LowWidth]),
+        queue_weight_low[LowWidth-1:0]
+      };
     end
   end
 
@@ -333,14 +372,18 @@ module gna_edge_fetch
     end
   end
 
-  // Pick the index word and the weight byte
+  // Pick the index word and the weight byte, and add the lower half of the index address
+  assign position_offset = AddrWidth'({r2_key_q, 2'b00});
+
   always_ff @(posedge clk_i) begin
     if (move_i) begin
-      r3_head_q     <= r2_head_q;
-      r3_last_q     <= r2_last_q;
-      r3_count_q    <= r2_count_q;
-      r3_position_q <= r2_key_q;
-      r3_vertex_q   <= r2_head_q ? r2_key_q : index_data[32*r2_word_q+:32];
+      r3_head_q <= r2_head_q;
+      r3_last_q <= r2_last_q;
+      r3_count_q <= r2_count_q;
+      r3_error_low_q <= col_idx_addr_i[LowWidth-1:0]
+          + (LowWidth + 1)'(position_offset[LowWidth-1:0]);
+      r3_error_high_q <= position_offset[AddrWidth-1:LowWidth];
+      r3_vertex_q <= r2_head_q ? r2_key_q : index_data[32*r2_word_q+:32];
       if (r2_head_q) begin
         r3_weight_q <= 8'sd0;
       end else if (weight_en_i) begin
@@ -359,7 +402,11 @@ module gna_edge_fetch
   assign lookup_vertex_o = r3_vertex_q;
   assign lookup_weight_o = r3_weight_q;
   assign lookup_error_o = !r3_head_q && (r3_vertex_q >= vertex_count_i);
-  assign lookup_error_addr_o = col_idx_addr_i + AddrWidth'({r3_position_q, 2'b00});
+  assign lookup_error_addr_o = {
+    col_idx_addr_i[AddrWidth-1:LowWidth] + r3_error_high_q
+        + (AddrWidth - LowWidth)'(r3_error_low_q[LowWidth]),
+    r3_error_low_q[LowWidth-1:0]
+  };
   assign lookup_word_addr_o = bitmap_base_i + WordAddrWidth'(r3_vertex_q);
 
   assign busy_o = !item_empty || a_valid_q || (resolve_ptr_q != alloc_ptr_q) || r0_valid_q ||

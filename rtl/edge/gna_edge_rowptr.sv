@@ -43,12 +43,14 @@ module gna_edge_rowptr
   localparam int unsigned BeatAddrWidth = AddrWidth - 6;
   localparam int unsigned WordsWidth = VertexWidth + 1;
   localparam int unsigned WordsPerBeat = BeatBytes / 4;
-  localparam int unsigned VertexDepth = 2;
+  localparam int unsigned VertexDepth = 4;
+  localparam int unsigned VertexCountWidth = $clog2(VertexDepth + 1);
+  localparam int unsigned LowWidth = AddrWidth / 2;
 
   typedef enum logic [2:0] {
     RowIdle,
     RowSetupStart,
-    RowSetupEnd,
+    RowSetupHigh,
     RowSetupSpan,
     RowSetupBeats,
     RowStream,
@@ -61,8 +63,13 @@ module gna_edge_rowptr
   logic stopped;
 
   // Burst issue
+  addr_t first_offset;
+  logic [LowWidth:0] start_low_q;
+  addr_t start_addr;
   addr_t start_addr_q;
-  logic [BeatAddrWidth-1:0] end_beat_q;
+  logic [3:0] setup_q;
+  logic [WordsWidth-1:0] words_total_q;
+  logic span_carry_q;
   logic [BeatAddrWidth-1:0] span_q;
   logic [BeatAddrWidth-1:0] next_beat_q;
   logic [BeatAddrWidth-1:0] beats_left_q;
@@ -97,11 +104,18 @@ module gna_edge_rowptr
   vertex_t next_vertex_q;
   vertex_t zero_left_q;
   logic out_free;
+  logic enter;
+  logic out_valid_q;
+  vertex_t out_vertex_q;
+  logic [31:0] out_base_q;
+  logic [32:0] out_difference_q;
+  addr_t out_addr_q;
+  logic out_error;
   logic vertex_push;
   logic [VertexWidth+63:0] vertex_push_data;
-  logic vertex_full;
+  logic unused_vertex_full;
   logic vertex_empty;
-  logic [1:0] unused_vertex_count;
+  logic [VertexCountWidth-1:0] vertex_count;
   logic emit_zero;
 
   assign clear   = flush_i || start_i;
@@ -118,8 +132,8 @@ module gna_edge_rowptr
             state_q <= degree_zero_i ? RowZero : RowSetupStart;
           end
         end
-        RowSetupStart: state_q <= RowSetupEnd;
-        RowSetupEnd: state_q <= RowSetupSpan;
+        RowSetupStart: state_q <= RowSetupHigh;
+        RowSetupHigh: state_q <= RowSetupSpan;
         RowSetupSpan: state_q <= RowSetupBeats;
         RowSetupBeats: state_q <= RowStream;
         RowStream: begin
@@ -137,22 +151,42 @@ module gna_edge_rowptr
     end
   end
 
-  // Compute the beat span of RP[first .. first + count]
+  // Step the setup arithmetic with its own pulses rather than the state, so that
+  // synthesis does not share one adder and its input select across the states
   always_ff @(posedge clk_i) begin
-    if (state_q == RowSetupStart) begin
-      start_addr_q <= row_ptr_addr_i + AddrWidth'({first_i, 2'b00});
+    if (!rst_ni || flush_i) begin
+      setup_q <= '0;
+    end else begin
+      setup_q <= {setup_q[2:0], start_i && !degree_zero_i && state_q == RowIdle};
+    end
+  end
+
+  // Compute the address of RP[first], the upper half one cycle later
+  assign first_offset = AddrWidth'({first_i, 2'b00});
+  assign start_addr = {
+    row_ptr_addr_i[AddrWidth-1:LowWidth] + first_offset[AddrWidth-1:LowWidth]
+        + (AddrWidth - LowWidth)'(start_low_q[LowWidth]),
+    start_low_q[LowWidth-1:0]
+  };
+
+  always_ff @(posedge clk_i) begin
+    if (setup_q[0]) begin
+      start_low_q <= row_ptr_addr_i[LowWidth-1:0] + (LowWidth + 1)'(first_offset[LowWidth-1:0]);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == RowSetupEnd) begin
-      end_beat_q <= BeatAddrWidth'((start_addr_q + AddrWidth'({count_i, 2'b00})) >> 6);
+    if (setup_q[1]) begin
+      start_addr_q <= start_addr;
+      span_carry_q <= 7'(start_low_q[5:0]) + 7'({count_i[3:0], 2'b00}) >= 7'd64;
     end
   end
 
+  // Count the beats of RP[first .. first + count] without the full end address
   always_ff @(posedge clk_i) begin
-    if (state_q == RowSetupSpan) begin
-      span_q <= end_beat_q - start_addr_q[AddrWidth-1:6];
+    if (setup_q[2]) begin
+      span_q <= BeatAddrWidth'(count_i[VertexWidth-1:4])
+          + BeatAddrWidth'({span_carry_q, !span_carry_q});
     end
   end
 
@@ -179,8 +213,8 @@ module gna_edge_rowptr
     if (!rst_ni || clear) begin
       beats_left_q <= '0;
       alloc_ptr_q  <= '0;
-    end else if (state_q == RowSetupBeats) begin
-      beats_left_q <= span_q + 1'b1;
+    end else if (setup_q[3]) begin
+      beats_left_q <= span_q;
     end else if (issue) begin
       beats_left_q <= beats_left_q - BeatAddrWidth'(burst);
       alloc_ptr_q  <= alloc_ptr_q + PtrWidth'(burst);
@@ -188,7 +222,7 @@ module gna_edge_rowptr
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == RowSetupBeats) begin
+    if (setup_q[3]) begin
       next_beat_q <= start_addr_q[AddrWidth-1:6];
     end else if (issue) begin
       next_beat_q <= next_beat_q + BeatAddrWidth'(burst);
@@ -228,18 +262,23 @@ module gna_edge_rowptr
 
   // Walk the pointer words, loading the next beat as the last word goes
   assign word = beat_data[32*word_q+:32];
-  assign out_free = !vertex_full;
   assign consume = (state_q == RowStream) && loaded_q && (words_left_q != '0) && !stopped &&
       (!picked_q || take);
   assign consume_last = consume && ((word_q == 4'(WordsPerBeat - 1)) || (words_left_q == 1));
   assign load = (!loaded_q || consume_last) && filled_q[read_ptr_q[SlotWidth-1:0]] && !stopped;
 
-  // Load the counts in every idle cycle, so they are ready when the walk starts
+  // Count the words of the walk
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      words_total_q <= {1'b0, count_i} + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin
       words_left_q <= '0;
-    end else if (state_q == RowIdle) begin
-      words_left_q <= {1'b0, count_i} + 1'b1;
+    end else if (setup_q[0]) begin
+      words_left_q <= words_total_q;
     end else if (consume) begin
       words_left_q <= words_left_q - 1'b1;
     end
@@ -276,8 +315,8 @@ module gna_edge_rowptr
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == RowSetupStart) begin
-      word_addr_q <= row_ptr_addr_i + AddrWidth'({first_i, 2'b00});
+    if (setup_q[2]) begin
+      word_addr_q <= start_addr_q;
     end else if (consume) begin
       word_addr_q <= word_addr_q + AddrWidth'(4);
     end
@@ -311,7 +350,7 @@ module gna_edge_rowptr
 
   // Form deg = RP[v + 1] - RP[v]
   assign difference = {1'b0, picked_word_q} - {1'b0, prev_q};
-  assign decreasing = difference[32];
+  assign decreasing = out_difference_q[32];
   assign emit_zero  = (state_q == RowZero) && (zero_left_q != '0) && out_free && !stopped;
 
   always_ff @(posedge clk_i) begin
@@ -332,10 +371,32 @@ module gna_edge_rowptr
     end
   end
 
+  // Register each record with its degree before the check, counting it against the queue room
+  assign out_free = VertexCountWidth'(vertex_count) + VertexCountWidth'(out_valid_q)
+      < VertexCountWidth'(VertexDepth);
+  assign enter = emit_zero || (take && have_prev_q);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= enter;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (enter) begin
+      out_vertex_q <= next_vertex_q;
+      out_base_q <= emit_zero ? 32'd0 : prev_q;
+      out_difference_q <= emit_zero ? 33'd0 : difference;
+      out_addr_q <= picked_addr_q;
+    end
+  end
+
   // Queue the vertices so that the sampler's stall does not reach the word walk
-  assign vertex_push = emit_zero || (take && have_prev_q && !decreasing);
-  assign vertex_push_data = emit_zero ? {next_vertex_q, 32'd0, 32'd0} :
-      {next_vertex_q, prev_q, difference[31:0]};
+  assign out_error = out_valid_q && decreasing && !failed_q;
+  assign vertex_push = out_valid_q && !decreasing && !failed_q;
+  assign vertex_push_data = {out_vertex_q, out_base_q, out_difference_q[31:0]};
 
   gna_fifo #(
       .Width(VertexWidth + 64),
@@ -346,34 +407,35 @@ module gna_edge_rowptr
       .flush_i(clear),
       .push_i (vertex_push),
       .wdata_i(vertex_push_data),
-      .full_o (vertex_full),
+      .full_o (unused_vertex_full),
       .pop_i  (vertex_ready_i && !vertex_empty),
       .rdata_o({vertex_o, vertex_base_o, vertex_degree_o}),
       .empty_o(vertex_empty),
-      .count_o(unused_vertex_count)
+      .count_o(vertex_count)
   );
 
   assign vertex_valid_o = !vertex_empty;
 
-  // Report a decreasing pointer once and stop the walk
+  // Report a decreasing pointer once and stop the walk. A record that entered
+  // behind it is dropped.
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear) begin
       err_valid_o <= 1'b0;
       failed_q    <= 1'b0;
     end else begin
-      err_valid_o <= take && have_prev_q && decreasing;
-      if (take && have_prev_q && decreasing) begin
+      err_valid_o <= out_error;
+      if (out_error) begin
         failed_q <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (take && have_prev_q && decreasing) begin
-      err_addr_o <= picked_addr_q;
+    if (out_error) begin
+      err_addr_o <= out_addr_q;
     end
   end
 
-  assign busy_o = (state_q != RowIdle) || picked_q || !vertex_empty;
+  assign busy_o = (state_q != RowIdle) || picked_q || out_valid_q || !vertex_empty;
 
 endmodule

@@ -27,6 +27,8 @@ module gna_edge_sampler
 
   localparam int unsigned Stages = 9;
   localparam int unsigned ProductWidth = 38;
+  localparam int unsigned LowWidth = ProductWidth / 2;
+  localparam int unsigned HighWidth = ProductWidth - LowWidth;
   localparam logic [3:0][31:0] RoundConstant = {
     32'h5CEDC834, 32'hF39CC060, 32'h7F4A7C15, 32'h9E3779B9
   };
@@ -62,8 +64,13 @@ module gna_edge_sampler
   logic [DegreeWidth-1:0] count_q;
   logic strided_q;
   logic [DegreeWidth-1:0] step_q;
-  logic [ProductWidth-1:0] acc_q;
-  logic [ProductWidth-1:0] acc_next;
+  logic [LowWidth-1:0] acc_low_q;
+  logic [HighWidth-1:0] acc_high_q;
+  logic acc_carry_q;
+  logic [LowWidth-1:0] next_low_q;
+  logic [HighWidth-1:0] next_high_q;
+  logic next_carry_q;
+  logic [LowWidth:0] next_low_sum;
   logic emit;
   logic emit_last;
   logic finish;
@@ -78,6 +85,7 @@ module gna_edge_sampler
   logic [ProductWidth-1:0] acc_low1_q;
   logic [ProductWidth-1:0] acc_high1_q;
   logic [31:0] low2_q;
+  logic [31:0] start2_q;
   logic [31:0] high2_q;
   logic [31:0] length3_q;
   logic [31:0] length4_q;
@@ -94,7 +102,6 @@ module gna_edge_sampler
   // Step through the header and strata of one vertex
   assign limit = DegreeWidth'(1) << sample_log2_i;
   assign load_strided = vertex_degree_i > 32'(limit);
-  assign acc_next = acc_q + ProductWidth'(degree_q);
   assign emit = busy_q && advance;
   assign emit_last = header_q ? (count_q == '0) : (step_q == count_q - 1'b1);
   assign finish = emit && emit_last;
@@ -131,12 +138,26 @@ module gna_edge_sampler
     end
   end
 
-  // Accumulate s * deg for the stratum bounds
+  // Accumulate s * deg and (s + 1) * deg for the stratum bounds. Each half adds
+  // on its own and the carry between them waits a step, so a value is its upper
+  // half plus the carry, above its lower half.
+  assign next_low_sum = next_low_q + (LowWidth + 1)'(degree_q[LowWidth-1:0]);
+
   always_ff @(posedge clk_i) begin
     if (load) begin
-      acc_q <= '0;
+      acc_low_q    <= '0;
+      acc_high_q   <= '0;
+      acc_carry_q  <= 1'b0;
+      next_low_q   <= vertex_degree_i[LowWidth-1:0];
+      next_high_q  <= HighWidth'(vertex_degree_i[31:LowWidth]);
+      next_carry_q <= 1'b0;
     end else if (emit && !header_q) begin
-      acc_q <= acc_next;
+      acc_low_q    <= next_low_q;
+      acc_high_q   <= next_high_q;
+      acc_carry_q  <= next_carry_q;
+      next_low_q   <= next_low_sum[LowWidth-1:0];
+      next_high_q  <= next_high_q + HighWidth'(degree_q[31:LowWidth]) + HighWidth'(next_carry_q);
+      next_carry_q <= next_low_sum[LowWidth];
     end
   end
 
@@ -164,8 +185,8 @@ module gna_edge_sampler
     if (advance) begin
       lane_q[1] <= lane0;
       {x1_q, y1_q} <= round0;
-      acc_low1_q <= acc_q;
-      acc_high1_q <= acc_next;
+      acc_low1_q <= {acc_high_q + HighWidth'(acc_carry_q), acc_low_q};
+      acc_high1_q <= {next_high_q + HighWidth'(next_carry_q), next_low_q};
     end
   end
 
@@ -178,6 +199,7 @@ module gna_edge_sampler
       {x2_q, y2_q} <= round1;
       low2_q <= 32'(acc_low1_q >> sample_log2_i);
       high2_q <= 32'(acc_high1_q >> sample_log2_i);
+      start2_q <= lane_q[1].strided ? 32'(acc_low1_q >> sample_log2_i) : 32'(lane_q[1].step);
     end
   end
 
@@ -187,7 +209,7 @@ module gna_edge_sampler
   always_ff @(posedge clk_i) begin
     if (advance) begin
       lane_q[3] <= lane_q[2];
-      lane_q[3].position <= lane_q[2].position + (lane_q[2].strided ? low2_q : 32'(lane_q[2].step));
+      lane_q[3].position <= lane_q[2].position + start2_q;
       {x3_q, y3_q} <= round2;
       length3_q <= high2_q - low2_q;
     end
