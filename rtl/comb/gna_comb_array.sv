@@ -32,8 +32,10 @@ module gna_comb_array
   logic [  Dim:0][Dim-1:0][ 7:0] weight_v;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [Dim-1:0][Dim-1:0]       done;
+  logic [Dim-1:0][Dim-1:0]       done_high;
   logic [Dim-1:0][Dim-1:0]       enabled;
-  logic [Dim-1:0][Dim-1:0][31:0] sum;
+  logic [Dim-1:0][Dim-1:0][15:0] sum_low;
+  logic [Dim-1:0][Dim-1:0][15:0] sum_high;
 
   for (genvar r = 0; r < Dim; r++) begin : g_row
     assign valid_h[r][0]   = row_valid_i[r];
@@ -43,55 +45,74 @@ module gna_comb_array
 
     for (genvar c = 0; c < Dim; c++) begin : g_col
       gna_comb_pe u_pe (
-          .clk_i    (clk_i),
-          .rst_ni   (rst_ni),
-          .flush_i  (flush_i),
-          .valid_i  (valid_h[r][c]),
-          .first_i  (first_h[r][c]),
-          .last_i   (last_h[r][c]),
-          .feature_i(feature_h[r][c]),
-          .weight_i (weight_v[r][c]),
-          .valid_o  (valid_h[r][c+1]),
-          .first_o  (first_h[r][c+1]),
-          .last_o   (last_h[r][c+1]),
-          .feature_o(feature_h[r][c+1]),
-          .weight_o (weight_v[r+1][c]),
-          .done_o   (done[r][c]),
-          .sum_o    (sum[r][c]),
-          .enabled_o(enabled[r][c])
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .flush_i    (flush_i),
+          .valid_i    (valid_h[r][c]),
+          .first_i    (first_h[r][c]),
+          .last_i     (last_h[r][c]),
+          .feature_i  (feature_h[r][c]),
+          .weight_i   (weight_v[r][c]),
+          .valid_o    (valid_h[r][c+1]),
+          .first_o    (first_h[r][c+1]),
+          .last_o     (last_h[r][c+1]),
+          .feature_o  (feature_h[r][c+1]),
+          .weight_o   (weight_v[r+1][c]),
+          .done_o     (done[r][c]),
+          .done_high_o(done_high[r][c]),
+          .sum_low_o  (sum_low[r][c]),
+          .sum_high_o (sum_high[r][c]),
+          .enabled_o  (enabled[r][c])
       );
     end
   end
 
   assign weight_v[0] = col_weight_i;
 
-  // Drive the column buses, on which exactly one element of a column completes per cycle
+  // Drive the column buses, on which exactly one element of a column completes per cycle.
+  // The high half of a sum settles one cycle after the low half.
   for (genvar c = 0; c < Dim; c++) begin : g_bus
     logic        bus_valid;
-    logic [31:0] bus_sum;
+    logic [15:0] bus_low;
+    logic [15:0] bus_high;
+    logic        low_valid_q;
+    logic        low_first_q;
+    logic [15:0] low_q;
 
     always_comb begin
       bus_valid = 1'b0;
-      bus_sum   = '0;
+      bus_low   = '0;
+      bus_high  = '0;
       for (int r = 0; r < Dim; r++) begin
         bus_valid = bus_valid | done[r][c];
-        bus_sum   = bus_sum | (sum[r][c] & {32{done[r][c]}});
+        bus_low   = bus_low | (sum_low[r][c] & {16{done[r][c]}});
+        bus_high  = bus_high | (sum_high[r][c] & {16{done_high[r][c]}});
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni || flush_i) begin
+        low_valid_q    <= 1'b0;
+        low_first_q    <= 1'b0;
         col_valid_o[c] <= 1'b0;
         col_first_o[c] <= 1'b0;
       end else begin
-        col_valid_o[c] <= bus_valid;
-        col_first_o[c] <= done[0][c];
+        low_valid_q    <= bus_valid;
+        low_first_q    <= done[0][c];
+        col_valid_o[c] <= low_valid_q;
+        col_first_o[c] <= low_first_q;
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (bus_valid) begin
-        col_sum_o[c] <= bus_sum;
+        low_q <= bus_low;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (low_valid_q) begin
+        col_sum_o[c] <= {bus_high, low_q};
       end
     end
   end

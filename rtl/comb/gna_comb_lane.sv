@@ -22,28 +22,41 @@ module gna_comb_lane
 );
 
   localparam int unsigned ProdWidth = 32 + ScaleWidth + 1;
+  localparam int unsigned PartWidth = 8 + ScaleWidth;
+  localparam int unsigned HalfWidth = ScaleWidth + 17;
+  localparam int unsigned Stages = 8;
 
-  logic        [            31:0] bias_q;
-  logic        [  ScaleWidth-1:0] scale_q;
-  logic        [  ShiftWidth-1:0] shift_q;
-  logic        [            31:0] bias;
-  logic        [  ScaleWidth-1:0] scale;
-  logic        [  ShiftWidth-1:0] shift;
+  logic        [          31:0]                      bias_q;
+  logic        [ScaleWidth-1:0]                      scale_q;
+  logic        [ShiftWidth-1:0]                      shift_q;
+  logic        [          31:0]                      bias;
+  logic        [ScaleWidth-1:0]                      scale;
+  logic        [ShiftWidth-1:0]                      shift;
 
-  logic        [             4:0] valid_q;
-  logic        [             4:0] first_q;
+  logic        [    Stages-1:0]                      valid_q;
+  logic        [    Stages-1:0]                      first_q;
 
-  logic        [            31:0] s1_value_q;
-  logic        [  ScaleWidth-1:0] s1_scale_q;
-  logic        [  ShiftWidth-1:0] s1_shift_q;
-  logic        [2*ScaleWidth-1:0] s2_low_q;
-  logic signed [ ScaleWidth+16:0] s2_high_q;
-  logic        [  ShiftWidth-1:0] s2_shift_q;
-  logic signed [   ProdWidth-1:0] s3_prod_q;
-  logic        [  ShiftWidth-1:0] s3_shift_q;
-  logic signed [            63:0] s4_quot_q;
-  logic                           s4_up_q;
-  logic        [             7:0] s5_data_q;
+  logic        [          31:0]                      s0_sum_q;
+  logic        [          31:0]                      s0_bias_q;
+  logic        [ScaleWidth-1:0]                      s0_scale_q;
+  logic        [ShiftWidth-1:0]                      s0_shift_q;
+  logic        [          31:0]                      s1_value_q;
+  logic        [ScaleWidth-1:0]                      s1_scale_q;
+  logic        [ShiftWidth-1:0]                      s1_shift_q;
+  logic        [           2:0][          1:0][15:0] s2_part_q;
+  logic        [           1:0][         16:0]       s2_top_q;
+  logic        [ShiftWidth-1:0]                      s2_shift_q;
+  logic        [           2:0][PartWidth-1:0]       s3_row_q;
+  logic signed [   PartWidth:0]                      s3_top_q;
+  logic        [ShiftWidth-1:0]                      s3_shift_q;
+  logic        [          31:0]                      s4_low_q;
+  logic signed [ HalfWidth-1:0]                      s4_high_q;
+  logic        [ShiftWidth-1:0]                      s4_shift_q;
+  logic signed [ ProdWidth-1:0]                      s5_prod_q;
+  logic        [ShiftWidth-1:0]                      s5_shift_q;
+  logic signed [          63:0]                      s6_quot_q;
+  logic                                              s6_up_q;
+  logic        [           7:0]                      s7_data_q;
 
   // Take the new column block's parameters with its first result
   assign bias  = first_i ? bias_i : bias_q;
@@ -64,36 +77,74 @@ module gna_comb_lane
       valid_q <= '0;
       first_q <= '0;
     end else begin
-      valid_q <= {valid_q[3:0], valid_i};
-      first_q <= {first_q[3:0], valid_i && first_i};
+      valid_q <= {valid_q[Stages-2:0], valid_i};
+      first_q <= {first_q[Stages-2:0], valid_i && first_i};
+    end
+  end
+
+  // Register the sum with its parameters
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      s0_sum_q   <= sum_i;
+      s0_bias_q  <= bias_en_i ? bias : 32'd0;
+      s0_scale_q <= scale;
+      s0_shift_q <= shift;
     end
   end
 
   // Add the bias
   always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      s1_value_q <= sum_i + (bias_en_i ? bias : 32'd0);
-      s1_scale_q <= scale;
-      s1_shift_q <= shift;
+    if (valid_q[0]) begin
+      s1_value_q <= s0_sum_q + s0_bias_q;
+      s1_scale_q <= s0_scale_q;
+      s1_shift_q <= s0_shift_q;
     end
   end
 
-  // Multiply by the scale in two halves
+  // Multiply each byte of the value by each byte of the scale
   always_ff @(posedge clk_i) begin
-    if (valid_q[0]) begin
-      s2_low_q   <= s1_value_q[15:0] * s1_scale_q;
-      s2_high_q  <= $signed(s1_value_q[31:16]) * $signed({1'b0, s1_scale_q});
+    if (valid_q[1]) begin
+      for (int i = 0; i < 3; i++) begin
+        for (int j = 0; j < 2; j++) begin
+          s2_part_q[i][j] <= s1_value_q[8*i+:8] * s1_scale_q[8*j+:8];
+        end
+      end
+      for (int j = 0; j < 2; j++) begin
+        s2_top_q[j] <= $signed(s1_value_q[31:24]) * $signed({1'b0, s1_scale_q[8*j+:8]});
+      end
       s2_shift_q <= s1_shift_q;
+    end
+  end
+
+  // Combine the scale bytes
+  always_ff @(posedge clk_i) begin
+    if (valid_q[2]) begin
+      for (int i = 0; i < 3; i++) begin
+        s3_row_q[i] <= PartWidth'(s2_part_q[i][0]) + (PartWidth'(s2_part_q[i][1]) << 8);
+      end
+      s3_top_q <= (PartWidth + 1)'($signed(
+          s2_top_q[0]
+      )) + ((PartWidth + 1)'($signed(
+          s2_top_q[1]
+      )) <<< 8);
+      s3_shift_q <= s2_shift_q;
+    end
+  end
+
+  // Combine the bytes into halves
+  always_ff @(posedge clk_i) begin
+    if (valid_q[3]) begin
+      s4_low_q   <= 32'(s3_row_q[0]) + (32'(s3_row_q[1]) << 8);
+      s4_high_q  <= HalfWidth'($signed({1'b0, s3_row_q[2]})) + (HalfWidth'(s3_top_q) <<< 8);
+      s4_shift_q <= s3_shift_q;
     end
   end
 
   // Combine the halves
   always_ff @(posedge clk_i) begin
-    if (valid_q[1]) begin
-      s3_prod_q <= {
-        s2_high_q + (ScaleWidth + 17)'($signed({1'b0, s2_low_q[31:16]})), s2_low_q[15:0]
-      };
-      s3_shift_q <= s2_shift_q;
+    if (valid_q[4]) begin
+      s5_prod_q  <= {s4_high_q + HalfWidth'($signed({1'b0, s4_low_q[31:16]})), s4_low_q[15:0]};
+      s5_shift_q <= s4_shift_q;
     end
   end
 
@@ -105,17 +156,17 @@ module gna_comb_lane
   logic signed [63:0] quotient;
 
   always_comb begin
-    prod_ext   = 64'(s3_prod_q);
-    quotient   = prod_ext >>> s3_shift_q;
-    below_mask = ~(64'hFFFF_FFFF_FFFF_FFFF << s3_shift_q);
-    round_bit  = (s3_shift_q != '0) && prod_ext[s3_shift_q-1'b1];
+    prod_ext   = 64'(s5_prod_q);
+    quotient   = prod_ext >>> s5_shift_q;
+    below_mask = ~(64'hFFFF_FFFF_FFFF_FFFF << s5_shift_q);
+    round_bit  = (s5_shift_q != '0) && prod_ext[s5_shift_q-1'b1];
     sticky     = |(prod_ext & (below_mask >> 1));
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[2]) begin
-      s4_quot_q <= quotient;
-      s4_up_q   <= round_bit && (sticky || quotient[0]);
+    if (valid_q[5]) begin
+      s6_quot_q <= quotient;
+      s6_up_q   <= round_bit && (sticky || quotient[0]);
     end
   end
 
@@ -127,10 +178,10 @@ module gna_comb_lane
   logic [7:0] result;
 
   always_comb begin
-    above   = !s4_quot_q[63] && (|s4_quot_q[62:7]);
-    at_max  = !s4_quot_q[63] && !(|s4_quot_q[62:7]) && (&s4_quot_q[6:0]);
-    below   = s4_quot_q[63] && !(&s4_quot_q[62:7]);
-    rounded = s4_quot_q[7:0] + {7'd0, s4_up_q};
+    above   = !s6_quot_q[63] && (|s6_quot_q[62:7]);
+    at_max  = !s6_quot_q[63] && !(|s6_quot_q[62:7]) && (&s6_quot_q[6:0]);
+    below   = s6_quot_q[63] && !(&s6_quot_q[62:7]);
+    rounded = s6_quot_q[7:0] + {7'd0, s6_up_q};
     if (above || at_max) begin
       result = 8'h7F;
     end else if (below) begin
@@ -144,13 +195,13 @@ module gna_comb_lane
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[3]) begin
-      s5_data_q <= result;
+    if (valid_q[6]) begin
+      s7_data_q <= result;
     end
   end
 
-  assign valid_o = valid_q[4];
-  assign first_o = first_q[4];
-  assign data_o  = s5_data_q;
+  assign valid_o = valid_q[Stages-1];
+  assign first_o = first_q[Stages-1];
+  assign data_o  = s7_data_q;
 
 endmodule

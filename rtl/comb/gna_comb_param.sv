@@ -27,14 +27,15 @@ module gna_comb_param
 );
 
   localparam int unsigned PartWidth = $clog2(Parts) > 0 ? $clog2(Parts) : 1;
+  localparam int unsigned MarkDelay = 5;
 
   logic                                            write_q;
   logic                                            write_bias_q;
   logic  [ParamIndexWidth-1:0]                     write_index_q;
   beat_t                                           write_data_q;
   logic  [               15:0][ScaleWordWidth-1:0] scale_words;
-  logic  [                3:0]                     mark_q;
-  logic  [                3:0][ ColBlockWidth-1:0] mark_block_q;
+  logic  [      MarkDelay-1:0]                     mark_q;
+  logic  [      MarkDelay-1:0][ ColBlockWidth-1:0] mark_block_q;
   logic  [     EntryWidth-1:0]                     write_entry;
   logic  [      PartWidth-1:0]                     write_part;
 
@@ -66,18 +67,18 @@ module gna_comb_param
     assign write_part  = '0;
   end
 
-  // Read the column block four cycles after its last feature enters the array
+  // Read the column block five cycles after its last feature enters the array
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       mark_q <= '0;
     end else begin
-      mark_q <= {mark_q[2:0], mark_i};
+      mark_q <= {mark_q[MarkDelay-2:0], mark_i};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (mark_i || (|mark_q[2:0])) begin
-      mark_block_q <= {mark_block_q[2:0], mark_col_block_i};
+    if (mark_i || (|mark_q[MarkDelay-2:0])) begin
+      mark_block_q <= {mark_block_q[MarkDelay-2:0], mark_col_block_i};
     end
   end
 
@@ -95,9 +96,9 @@ module gna_comb_param
         .Width(16 * 32)
     ) u_bias (
         .clk_i  (clk_i),
-        .en_i   (bias_we || mark_q[3]),
+        .en_i   (bias_we || mark_q[MarkDelay-1]),
         .we_i   (bias_we),
-        .addr_i (bias_we ? write_entry : EntryWidth'(mark_block_q[3])),
+        .addr_i (bias_we ? write_entry : EntryWidth'(mark_block_q[MarkDelay-1])),
         .wdata_i(write_data_q),
         .rdata_o(bias_rdata)
     );
@@ -107,9 +108,9 @@ module gna_comb_param
         .Width(16 * ScaleWordWidth)
     ) u_scale (
         .clk_i  (clk_i),
-        .en_i   (scale_we || mark_q[3]),
+        .en_i   (scale_we || mark_q[MarkDelay-1]),
         .we_i   (scale_we),
-        .addr_i (scale_we ? write_entry : EntryWidth'(mark_block_q[3])),
+        .addr_i (scale_we ? write_entry : EntryWidth'(mark_block_q[MarkDelay-1])),
         .wdata_i(scale_words),
         .rdata_o(scale_rdata)
     );

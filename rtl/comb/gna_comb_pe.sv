@@ -15,13 +15,22 @@ module gna_comb_pe (
     output logic signed [ 7:0] feature_o,
     output logic signed [ 7:0] weight_o,
     output logic               done_o,
-    output logic signed [31:0] sum_o,
+    output logic               done_high_o,
+    output logic        [15:0] sum_low_o,
+    output logic        [15:0] sum_high_o,
     output logic               enabled_o
 );
 
   logic signed [15:0] product_q;
-  logic signed [31:0] acc_q;
-  logic done_q;
+  logic        [15:0] low_q;
+  logic        [15:0] high_q;
+  logic               carry_q;
+  logic               sign_q;
+  logic               high_valid_q;
+  logic               high_first_q;
+  logic               done_q;
+  logic               done_high_q;
+  logic        [16:0] low_sum;
 
   // Pass operands and flags on to the neighbours
   always_ff @(posedge clk_i) begin
@@ -44,23 +53,48 @@ module gna_comb_pe (
     end
   end
 
-  // Accumulate, letting the first product of a tile replace the finished sum
+  // Accumulate the low half, letting the first product of a tile replace the finished sum.
+  // The high half follows one cycle later with the carry, so the 32-bit add is split in two.
+  assign low_sum = {1'b0, (first_o ? 16'd0 : low_q)} + {1'b0, product_q[15:0]};
+
   always_ff @(posedge clk_i) begin
     if (valid_o) begin
-      acc_q <= first_o ? 32'(product_q) : acc_q + 32'(product_q);
+      low_q        <= low_sum[15:0];
+      carry_q      <= low_sum[16];
+      sign_q       <= product_q[15];
+      high_first_q <= first_o;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin
-      done_q <= 1'b0;
+      high_valid_q <= 1'b0;
     end else begin
-      done_q <= valid_o && last_o;
+      high_valid_q <= valid_o;
     end
   end
 
-  assign done_o = done_q;
-  assign sum_o = acc_q;
-  assign enabled_o = valid_i || valid_o;
+  // Accumulate the high half
+  always_ff @(posedge clk_i) begin
+    if (high_valid_q) begin
+      high_q <= (high_first_q ? 16'd0 : high_q) + {16{sign_q}} + {15'd0, carry_q};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      done_q      <= 1'b0;
+      done_high_q <= 1'b0;
+    end else begin
+      done_q      <= valid_o && last_o;
+      done_high_q <= done_q;
+    end
+  end
+
+  assign done_o      = done_q;
+  assign done_high_o = done_high_q;
+  assign sum_low_o   = low_q;
+  assign sum_high_o  = high_q;
+  assign enabled_o   = valid_i || valid_o;
 
 endmodule
