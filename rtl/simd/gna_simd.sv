@@ -84,9 +84,34 @@ module gna_simd
   logic      [             8:0]                                   lanes_active;
   logic                                                           merge_idle;
   logic                                                           final_idle;
+  agg_op_e                                                        agg_op_q;
+  logic      [FeatureWidth-1:0]                                   features_q;
+  logic      [  ScaleWidth-1:0]                                   agg_scale_q;
+  logic      [  ShiftWidth-1:0]                                   agg_shift_q;
+  logic                                                           bias_en_q;
+  logic                                                           relu_en_q;
 
   // Drop all work on stop and clear pass state on pass start
-  assign flush           = ctrl.stop || ctrl.pass_start;
+  assign flush = ctrl.stop || ctrl.pass_start;
+
+  // Register the pass settings at pass start
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      agg_op_q    <= AGG_SUM;
+      features_q  <= '0;
+      agg_scale_q <= '0;
+      agg_shift_q <= '0;
+      bias_en_q   <= 1'b0;
+      relu_en_q   <= 1'b0;
+    end else if (ctrl.pass_start) begin
+      agg_op_q    <= ctrl.cfg.agg_op;
+      features_q  <= ctrl.cfg.features;
+      agg_scale_q <= ctrl.cfg.agg_scale;
+      agg_shift_q <= ctrl.cfg.agg_shift;
+      bias_en_q   <= ctrl.cfg.simd_bias_en;
+      relu_en_q   <= ctrl.cfg.simd_relu_en;
+    end
+  end
 
   // Accept every open outside stop, because the scheduler opens only free slots
   assign work.open_ready = !ctrl.stop;
@@ -117,8 +142,8 @@ module gna_simd
         .clk_i             (core_clk),
         .rst_ni            (rst_ni),
         .flush_i           (flush),
-        .agg_op_i          (ctrl.cfg.agg_op),
-        .features_i        (ctrl.cfg.features),
+        .agg_op_i          (agg_op_q),
+        .features_i        (features_q),
         .open_i            (core_open),
         .open_slot_i       (work.open_slot),
         .open_beats_i      (work.open_beats),
@@ -171,8 +196,8 @@ module gna_simd
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .flush_i           (flush),
-      .agg_op_i          (ctrl.cfg.agg_op),
-      .features_i        (ctrl.cfg.features),
+      .agg_op_i          (agg_op_q),
+      .features_i        (features_q),
       .chunk_valid_i     (chunk_valid),
       .chunk_ack_o       (chunk_ack),
       .chunk_block_i     (drain_block),
@@ -230,11 +255,11 @@ module gna_simd
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .flush_i       (flush),
-      .agg_op_i      (ctrl.cfg.agg_op),
-      .agg_scale_i   (ctrl.cfg.agg_scale),
-      .agg_shift_i   (ctrl.cfg.agg_shift),
-      .bias_en_i     (ctrl.cfg.simd_bias_en),
-      .relu_en_i     (ctrl.cfg.simd_relu_en),
+      .agg_op_i      (agg_op_q),
+      .agg_scale_i   (agg_scale_q),
+      .agg_shift_i   (agg_shift_q),
+      .bias_en_i     (bias_en_q),
+      .relu_en_i     (relu_en_q),
       .in_valid_i    (final_valid),
       .in_ack_o      (final_ack),
       .in_slot_i     (final_slot),

@@ -103,25 +103,37 @@ module gna_simd_core
   logic      [  LaneGroups-1:0]                                         part_groups_q;
   part_t     [LanesPerCore-1:0]                                         part_low_q;
   part_t     [LanesPerCore-1:0]                                         part_high_q;
-  logic                                                                 read_forward;
+  logic                                                                 forward_add;
+  logic                                                                 forward_sum;
   logic                                                                 add_valid_q;
   logic      [AccSlotWidth-1:0]                                         add_slot_q;
   logic      [             1:0]                                         add_block_q;
   logic      [  LaneGroups-1:0]                                         add_groups_q;
   logic                                                                 add_first_q;
+  logic                                                                 add_forward_q;
   product_t  [LanesPerCore-1:0]                                         product_q;
   acc_t      [LanesPerCore-1:0]                                         add_old_q;
   logic                                                                 add_en;
   logic                                                                 add_done;
   acc_t      [LanesPerCore-1:0]                                         add_sum;
+  logic                                                                 sum_valid_q;
+  logic                                                                 sum_done_q;
+  logic      [AccSlotWidth-1:0]                                         sum_slot_q;
+  logic      [             1:0]                                         sum_block_q;
+  logic      [  LaneGroups-1:0]                                         sum_groups_q;
+  acc_t      [LanesPerCore-1:0]                                         sum_q;
 
   // Drain
-  logic                                                                 drain_active_q;
-  logic      [AccSlotWidth-1:0]                                         drain_slot_q;
-  logic      [             1:0]                                         drain_block_q;
+  logic                                                                 point_active_q;
+  logic      [AccSlotWidth-1:0]                                         point_slot_q;
+  logic      [             1:0]                                         point_block_q;
+  logic                                                                 point_last;
+  logic                                                                 point_load;
+  logic                                                                 point_advance;
+  logic      [  LaneGroups-1:0]                                         point_groups;
+  logic      [    AccSlots-1:0]                                         drain_candidates;
   logic      [AccSlotWidth-1:0]                                         drain_turn_q;
   logic      [AccSlotWidth-1:0]                                         drain_pick;
-  logic      [AccSlotWidth-1:0]                                         drain_slot;
   logic                                                                 drain_take;
   logic                                                                 free_take;
   logic      [    AccSlots-1:0]                                         free_clear;
@@ -194,8 +206,9 @@ module gna_simd_core
   end
 
   // Sum the product and read the accumulator. A beat right behind another to the same block
-  // takes the sum being written instead of the stale register.
-  assign read_forward = add_en && (add_slot_q == part_slot_q) && (add_block_q == part_block_q);
+  // takes that sum in the add stage; one two beats behind takes the sum being written.
+  assign forward_add = add_en && (add_slot_q == part_slot_q) && (add_block_q == part_block_q);
+  assign forward_sum = sum_valid_q && (sum_slot_q == part_slot_q) && (sum_block_q == part_block_q);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin
@@ -207,10 +220,11 @@ module gna_simd_core
 
   always_ff @(posedge clk_i) begin
     if (part_valid_q) begin
-      add_slot_q   <= part_slot_q;
-      add_block_q  <= part_block_q;
-      add_groups_q <= part_groups_q;
-      add_first_q  <= !read_forward && !contrib_q[part_slot_q][part_block_q];
+      add_slot_q    <= part_slot_q;
+      add_block_q   <= part_block_q;
+      add_groups_q  <= part_groups_q;
+      add_forward_q <= forward_add;
+      add_first_q   <= !forward_add && !contrib_q[part_slot_q][part_block_q];
     end
   end
 
@@ -218,7 +232,7 @@ module gna_simd_core
     always_ff @(posedge clk_i) begin
       if (part_valid_q && part_groups_q[lane/GroupLanes]) begin
         product_q[lane] <= product_t'(part_low_q[lane]) + (product_t'(part_high_q[lane]) <<< 8);
-        add_old_q[lane] <= read_forward ? add_sum[lane] : acc_q[part_slot_q][part_block_q][lane];
+        add_old_q[lane] <= forward_sum ? sum_q[lane] : acc_q[part_slot_q][part_block_q][lane];
       end
     end
   end
@@ -227,17 +241,60 @@ module gna_simd_core
   assign add_en   = add_valid_q && active_q[add_slot_q];
   assign add_done = (count_q[add_slot_q] + 1'b1) == expected_q[add_slot_q];
 
+  // Add or max in halves, so the carry and the compare of the high half do not wait for the
+  // low half. This loop closes in one cycle for back-to-back beats to one block.
   for (genvar lane = 0; lane < LanesPerCore; lane++) begin : g_add
-    acc_t product;
-    assign product = acc_t'(product_q[lane]);
+    acc_t        product;
+    acc_t        old;
+    logic [16:0] low_sum;
+    logic [15:0] high_sum;
+    logic [15:0] high_carry_sum;
+    logic        high_greater;
+    logic        high_equal;
+    logic        low_greater;
+
+    assign product        = acc_t'(product_q[lane]);
+    assign old            = add_forward_q ? sum_q[lane] : add_old_q[lane];
+    assign low_sum        = {1'b0, old[15:0]} + {1'b0, product[15:0]};
+    assign high_sum       = old[31:16] + product[31:16];
+    assign high_carry_sum = old[31:16] + product[31:16] + 16'd1;
+    assign high_greater   = $signed(product[31:16]) > $signed(old[31:16]);
+    assign high_equal     = product[31:16] == old[31:16];
+    assign low_greater    = product[15:0] > old[15:0];
 
     always_comb begin
       if (add_first_q) begin
         add_sum[lane] = product;
       end else if (agg_op_i == AGG_MAX) begin
-        add_sum[lane] = (product > add_old_q[lane]) ? product : add_old_q[lane];
+        add_sum[lane] = (high_greater || (high_equal && low_greater)) ? product : old;
       end else begin
-        add_sum[lane] = add_old_q[lane] + product;
+        add_sum[lane] = {low_sum[16] ? high_carry_sum : high_sum, low_sum[15:0]};
+      end
+    end
+  end
+
+  // Register the sum, then write it to the slot block
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      sum_valid_q <= 1'b0;
+    end else begin
+      sum_valid_q <= add_en;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (add_en) begin
+      sum_done_q   <= add_done;
+      sum_slot_q   <= add_slot_q;
+      sum_block_q  <= add_block_q;
+      sum_groups_q <= add_groups_q;
+    end
+  end
+
+  for (genvar group = 0; group < LaneGroups; group++) begin : g_sum
+    always_ff @(posedge clk_i) begin
+      if (add_en && add_groups_q[group]) begin
+        sum_q[group*GroupLanes+:GroupLanes] <= add_sum[group*GroupLanes+:GroupLanes];
       end
     end
   end
@@ -246,10 +303,9 @@ module gna_simd_core
     for (genvar block = 0; block < BlocksPerSegment; block++) begin : g_acc_block
       for (genvar group = 0; group < LaneGroups; group++) begin : g_acc_group
         always_ff @(posedge clk_i) begin
-          if (add_en && add_slot_q == AccSlotWidth'(slot) && add_block_q == 2'(block)
-              && add_groups_q[group]) begin
-            acc_q[slot][block][group*GroupLanes+:GroupLanes] <=
-                add_sum[group*GroupLanes+:GroupLanes];
+          if (sum_valid_q && sum_slot_q == AccSlotWidth'(slot) && sum_block_q == 2'(block)
+              && sum_groups_q[group]) begin
+            acc_q[slot][block][group*GroupLanes+:GroupLanes] <= sum_q[group*GroupLanes+:GroupLanes];
           end
         end
       end
@@ -269,11 +325,13 @@ module gna_simd_core
         contrib_q[add_slot_q][add_block_q] <= 1'b1;
         if (add_done) begin
           active_q[add_slot_q] <= 1'b0;
-          done_q[add_slot_q]   <= 1'b1;
         end
       end
-      if (drain_take && drain_last_o) begin
-        done_q[drain_slot] <= 1'b0;
+      if (sum_valid_q && sum_done_q) begin
+        done_q[sum_slot_q] <= 1'b1;
+      end
+      if (point_load && point_last) begin
+        done_q[point_slot_q] <= 1'b0;
       end
       if (open_i) begin
         active_q[open_slot_i]  <= (open_beats_i != '0);
@@ -298,7 +356,14 @@ module gna_simd_core
     end
   end
 
-  // Pick the next completed slot after the last one drained
+  // Pick the next completed slot after the last one picked
+  always_comb begin
+    drain_candidates = done_q;
+    if (point_active_q) begin
+      drain_candidates[point_slot_q] = 1'b0;
+    end
+  end
+
   always_comb begin
     logic [AccSlotWidth-1:0] index;
     logic                    found;
@@ -307,64 +372,80 @@ module gna_simd_core
     found      = 1'b0;
     for (int unsigned step = 0; step < AccSlots; step++) begin
       index = (index == LastSlot) ? '0 : index + 1'b1;
-      if (!found && done_q[index]) begin
+      if (!found && drain_candidates[index]) begin
         drain_pick = index;
         found      = 1'b1;
       end
     end
   end
 
-  assign drain_slot         = drain_active_q ? drain_slot_q : drain_pick;
-  assign drain_valid_o      = drain_active_q || (done_q != '0);
-  assign drain_split_o      = split_q[drain_slot];
-  assign drain_slot_o       = drain_slot;
-  assign drain_block_o      = drain_block_q;
-  assign drain_last_o       = (3'(drain_block_q) + 3'd1) >= blocks_q[drain_slot];
-  assign drain_data_o       = acc_q[drain_slot][drain_block_q];
-  assign drain_contrib_o    = contrib_q[drain_slot][drain_block_q];
-  assign drain_zero_o       = zero_q[drain_slot][drain_block_q];
-  assign drain_blocks_o     = blocks_q[drain_slot];
-  assign drain_segment_o    = segment_q[drain_slot];
-  assign drain_degree_o     = degree_q[drain_slot];
-  assign drain_split_slot_o = split_slot_q[drain_slot];
-  assign drain_abc_bank_o   = abc_bank_q[drain_slot];
-  assign drain_abc_addr_o   = abc_addr_q[drain_slot];
-  assign drain_take         = drain_valid_o && drain_ack_i;
+  // Step a registered pointer through the blocks of the slot being drained
+  assign point_last    = (3'(point_block_q) + 3'd1) >= blocks_q[point_slot_q];
+  assign point_load    = point_active_q && (!drain_valid_o || drain_ack_i);
+  assign point_advance = !point_active_q || (point_load && point_last);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      point_active_q <= 1'b0;
+      point_slot_q   <= '0;
+      point_block_q  <= '0;
+      drain_turn_q   <= LastSlot;
+    end else if (point_advance) begin
+      point_active_q <= (drain_candidates != '0);
+      point_block_q  <= '0;
+      if (drain_candidates != '0) begin
+        point_slot_q <= drain_pick;
+        drain_turn_q <= drain_pick;
+      end
+    end else if (point_load) begin
+      point_block_q <= point_block_q + 1'b1;
+    end
+  end
 
   gna_simd_lanes #(
       .GroupLanes(GroupLanes)
   ) u_drain_lanes (
       .features_i(features_i),
-      .segment_i (segment_q[drain_slot]),
-      .block_i   (drain_block_q),
-      .groups_o  (drain_groups_o)
+      .segment_i (segment_q[point_slot_q]),
+      .block_i   (point_block_q),
+      .groups_o  (point_groups)
   );
 
-  // Step through the blocks of the slot being drained
+  // Read the pointed block into the drain register
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin
-      drain_active_q <= 1'b0;
-      drain_slot_q   <= '0;
-      drain_block_q  <= '0;
-      drain_turn_q   <= LastSlot;
-    end else if (drain_take) begin
-      if (drain_last_o) begin
-        drain_active_q <= 1'b0;
-        drain_block_q  <= '0;
-        drain_turn_q   <= drain_slot;
-      end else begin
-        drain_active_q <= 1'b1;
-        drain_slot_q   <= drain_slot;
-        drain_block_q  <= drain_block_q + 1'b1;
-      end
+      drain_valid_o <= 1'b0;
+    end else if (!drain_valid_o || drain_ack_i) begin
+      drain_valid_o <= point_active_q;
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (point_load) begin
+      drain_split_o      <= split_q[point_slot_q];
+      drain_slot_o       <= point_slot_q;
+      drain_block_o      <= point_block_q;
+      drain_last_o       <= point_last;
+      drain_data_o       <= acc_q[point_slot_q][point_block_q];
+      drain_contrib_o    <= contrib_q[point_slot_q][point_block_q];
+      drain_zero_o       <= zero_q[point_slot_q][point_block_q];
+      drain_groups_o     <= point_groups;
+      drain_blocks_o     <= blocks_q[point_slot_q];
+      drain_segment_o    <= segment_q[point_slot_q];
+      drain_degree_o     <= degree_q[point_slot_q];
+      drain_split_slot_o <= split_slot_q[point_slot_q];
+      drain_abc_bank_o   <= abc_bank_q[point_slot_q];
+      drain_abc_addr_o   <= abc_addr_q[point_slot_q];
+    end
+  end
+
+  assign drain_take = drain_valid_o && drain_ack_i;
 
   // Free chunks once drained and whole units once written, one slot per cycle
   always_comb begin
     free_set = '0;
     if (drain_take && drain_last_o && drain_split_o) begin
-      free_set[drain_slot] = 1'b1;
+      free_set[drain_slot_o] = 1'b1;
     end
     if (release_i) begin
       free_set[release_slot_i] = 1'b1;
@@ -397,9 +478,15 @@ module gna_simd_core
   end
 
   // Report lanes that accumulated and whether anything is held
-  assign lanes_o = add_en ? LaneCountWidth'(GroupLanes * $countones(add_groups_q)) : '0;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      lanes_o <= '0;
+    end else begin
+      lanes_o <= add_en ? LaneCountWidth'(GroupLanes * $countones(add_groups_q)) : '0;
+    end
+  end
 
   assign idle_o = (active_q == '0) && (done_q == '0) && (pending_q == '0) && !beat_valid_q
-      && !part_valid_q && !add_valid_q;
+      && !part_valid_q && !add_valid_q && !sum_valid_q && !point_active_q && !drain_valid_o;
 
 endmodule

@@ -105,6 +105,7 @@ module gna_simd_final
   logic     [LanesPerCore-1:0][         7:0] feature;
   logic     [LanesPerCore-1:0][AccWidth-1:0] bias;
 
+  logic     [             3:0]               bias_block_q;
   logic                                      release_q;
   logic     [   CoreWidth-1:0]               release_core_q;
   logic     [AccSlotWidth-1:0]               release_slot_q;
@@ -210,8 +211,16 @@ module gna_simd_final
 
   // Read the bias block one stage ahead of its use
   assign bias_read_o  = enable && valid_q[BiasStage] && bias_en_i;
-  assign bias_block_o = {control_q[BiasStage].segment[1:0], control_q[BiasStage].block};
-  assign bias         = bias_en_i ? bias_data_i : '0;
+  assign bias_block_o = bias_block_q;
+
+  // Keep a copy of the bias address for the RAM. It loads only with the bias enabled, so
+  // synthesis does not join it with the control register.
+  always_ff @(posedge clk_i) begin
+    if (enable && valid_q[BiasStage-1] && bias_en_i) begin
+      bias_block_q <= {control_q[BiasStage-1].segment[1:0], control_q[BiasStage-1].block};
+    end
+  end
+  assign bias = bias_en_i ? bias_data_i : '0;
 
   for (genvar lane = 0; lane < LanesPerCore; lane++) begin : g_lane
     gna_simd_requant u_requant (

@@ -93,7 +93,6 @@ module gna_simd_merge
   // Merge stage
   logic                                                 merge_valid_q;
   logic                                                 merge_final_q;
-  logic                                                 merge_forward_q;
   logic      [SplitSlotWidth-1:0]                       merge_slot_q;
   logic      [               1:0]                       merge_block_q;
   logic                                                 merge_last_q;
@@ -112,6 +111,11 @@ module gna_simd_merge
   logic      [  LanesPerCore-1:0][        AccWidth-1:0] ram_rdata;
   logic                                                 merge_write;
   logic                                                 old_contrib;
+  logic                                                 take_contrib;
+  logic                                                 merge_old_contrib_q;
+  logic                                                 take_written;
+  logic                                                 merge_forward_q;
+  logic      [    EntryWidth-1:0]                       write_entry_q;
 
   logic                                                 retire_valid_q;
   logic      [SplitSlotWidth-1:0]                       retire_slot_q;
@@ -184,7 +188,7 @@ module gna_simd_merge
     ) u_ram (
         .clk_i  (clk_i),
         .we_i   (merge_write && merge_groups_q[group]),
-        .waddr_i({merge_slot_q, merge_block_q}),
+        .waddr_i(write_entry_q),
         .wdata_i(merge_result[group*GroupLanes+:GroupLanes]),
         .re_i   (take && take_groups[group]),
         .raddr_i(take_entry),
@@ -201,22 +205,33 @@ module gna_simd_merge
     end
   end
 
+  // Forward the result when the entry is read in the cycle it is written
+  assign take_written = merge_write && ({merge_slot_q, merge_block_q} == take_entry);
+
   always_ff @(posedge clk_i) begin
     if (take) begin
-      merge_final_q    <= grant[FinalSource];
-      merge_slot_q     <= take_slot;
-      merge_block_q    <= take_block;
-      merge_groups_q   <= take_groups;
-      merge_contrib_q  <= chunk_contrib_i[chunk_core];
-      merge_zero_q     <= chunk_zero_i[chunk_core];
-      merge_blocks_q   <= chunk_blocks_i[chunk_core];
-      merge_segment_q  <= chunk_segment_i[chunk_core];
-      merge_degree_q   <= chunk_degree_i[chunk_core];
-      merge_abc_bank_q <= chunk_abc_bank_i[chunk_core];
-      merge_abc_addr_q <= chunk_abc_addr_i[chunk_core];
-      merge_last_q     <= take_last;
-      // Forward the result when the entry is read in the cycle it is written
-      merge_forward_q  <= merge_write && ({merge_slot_q, merge_block_q} == take_entry);
+      merge_final_q       <= grant[FinalSource];
+      merge_slot_q        <= take_slot;
+      merge_block_q       <= take_block;
+      merge_groups_q      <= take_groups;
+      merge_contrib_q     <= chunk_contrib_i[chunk_core];
+      merge_zero_q        <= chunk_zero_i[chunk_core];
+      merge_blocks_q      <= chunk_blocks_i[chunk_core];
+      merge_segment_q     <= chunk_segment_i[chunk_core];
+      merge_degree_q      <= chunk_degree_i[chunk_core];
+      merge_abc_bank_q    <= chunk_abc_bank_i[chunk_core];
+      merge_abc_addr_q    <= chunk_abc_addr_i[chunk_core];
+      merge_last_q        <= take_last;
+      merge_old_contrib_q <= take_contrib;
+      merge_forward_q     <= take_written;
+    end
+  end
+
+  // Keep a copy of the entry for the RAM write address. It loads only for chunks, so
+  // synthesis does not join it with the slot and block registers.
+  always_ff @(posedge clk_i) begin
+    if (take && !grant[FinalSource]) begin
+      write_entry_q <= take_entry;
     end
   end
 
@@ -231,7 +246,7 @@ module gna_simd_merge
 
   // Add or max the partial into the buffer entry
   assign merge_write = enable && merge_valid_q && !merge_final_q;
-  assign old_contrib = contrib_q[merge_slot_q][merge_block_q];
+  assign old_contrib = merge_old_contrib_q;
   assign merge_old   = merge_forward_q ? written_q : ram_rdata;
 
   for (genvar lane = 0; lane < LanesPerCore; lane++) begin : g_merge
@@ -254,6 +269,14 @@ module gna_simd_merge
       if (merge_write && merge_groups_q[group]) begin
         written_q[group*GroupLanes+:GroupLanes] <= merge_result[group*GroupLanes+:GroupLanes];
       end
+    end
+  end
+
+  // Look up the contributed flag at the take, forwarding the update of the merge stage
+  always_comb begin
+    take_contrib = contrib_q[take_slot][take_block];
+    if (merge_valid_q && ({merge_slot_q, merge_block_q} == take_entry)) begin
+      take_contrib = !merge_final_q && (old_contrib || merge_contrib_q);
     end
   end
 
