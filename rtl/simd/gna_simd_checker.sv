@@ -2,38 +2,48 @@
 
 module gna_simd_checker
   import gna_pkg::*;
-(
-    input logic                                              clk_i,
-    input logic                                              rst_ni,
-    input logic                                              stop_i,
-    input logic                                              pass_start_i,
-    input logic      [BlockCountWidth-1:0]                   blocks_per_row_i,
-    input logic                                              open_valid_i,
-    input logic                                              open_ready_i,
-    input logic      [      CoreWidth-1:0]                   open_core_i,
-    input logic      [   AccSlotWidth-1:0]                   open_slot_i,
-    input logic      [  ExpBeatsWidth-1:0]                   open_beats_i,
-    input logic      [                2:0]                   open_blocks_i,
-    input logic      [    DegreeWidth-1:0]                   open_degree_i,
-    input logic                                              open_split_i,
-    input logic      [ SplitSlotWidth-1:0]                   open_split_slot_i,
-    input logic      [       NumCores-1:0]                   free_valid_i,
-    input logic      [       NumCores-1:0][AccSlotWidth-1:0] free_slot_i,
-    input logic                                              retire_valid_i,
-    input logic      [ SplitSlotWidth-1:0]                   retire_slot_i,
-    input logic                                              final_valid_i,
-    input logic                                              final_ready_i,
-    input logic      [ SplitSlotWidth-1:0]                   final_slot_i,
-    input logic      [       NumCores-1:0]                   beat_valid_i,
-    input logic      [       NumCores-1:0][AccSlotWidth-1:0] beat_slot_i,
-    input logic                                              abc_valid_i,
-    input logic                                              abc_ready_i,
-    input logic                                              abc_bank_i,
-    input abc_addr_t                                         abc_addr_i,
-    input logic      [                2:0]                   abc_blocks_i,
-    input logic      [   SegmentWidth-1:0]                   abc_segment_i,
-    input logic      [                8:0]                   lanes_active_i,
-    input logic                                              idle_i
+#(
+    parameter  int unsigned MergeLanes     = 16,
+    localparam int unsigned MergeGroups    = LanesPerCore / MergeLanes,
+    localparam int unsigned MergeGroupBits = MergeLanes * AccWidth
+) (
+    input logic                                                clk_i,
+    input logic                                                rst_ni,
+    input logic                                                stop_i,
+    input logic                                                pass_start_i,
+    input logic      [BlockCountWidth-1:0]                     blocks_per_row_i,
+    input logic                                                open_valid_i,
+    input logic                                                open_ready_i,
+    input logic      [      CoreWidth-1:0]                     open_core_i,
+    input logic      [   AccSlotWidth-1:0]                     open_slot_i,
+    input logic      [  ExpBeatsWidth-1:0]                     open_beats_i,
+    input logic      [                2:0]                     open_blocks_i,
+    input logic      [    DegreeWidth-1:0]                     open_degree_i,
+    input logic                                                open_split_i,
+    input logic      [ SplitSlotWidth-1:0]                     open_split_slot_i,
+    input logic      [       NumCores-1:0]                     free_valid_i,
+    input logic      [       NumCores-1:0][  AccSlotWidth-1:0] free_slot_i,
+    input logic                                                retire_valid_i,
+    input logic      [ SplitSlotWidth-1:0]                     retire_slot_i,
+    input logic                                                final_valid_i,
+    input logic                                                final_ready_i,
+    input logic      [ SplitSlotWidth-1:0]                     final_slot_i,
+    input logic      [       NumCores-1:0]                     beat_valid_i,
+    input logic      [       NumCores-1:0][  AccSlotWidth-1:0] beat_slot_i,
+    input logic                                                abc_valid_i,
+    input logic                                                abc_ready_i,
+    input logic                                                abc_bank_i,
+    input abc_addr_t                                           abc_addr_i,
+    input logic      [                2:0]                     abc_blocks_i,
+    input logic      [   SegmentWidth-1:0]                     abc_segment_i,
+    input logic      [                8:0]                     lanes_active_i,
+    input logic                                                idle_i,
+    input logic      [   FeatureWidth-1:0]                     features_i,
+    input logic                                                merge_write_i,
+    input logic      [   SegmentWidth-1:0]                     merge_segment_i,
+    input logic      [                1:0]                     merge_block_i,
+    input logic      [    MergeGroups-1:0]                     merge_groups_i,
+    input logic      [    MergeGroups-1:0][MergeGroupBits-1:0] merge_held_i
 );
 
   localparam int unsigned ChunkCountWidth = 8;
@@ -47,6 +57,9 @@ module gna_simd_checker
   logic [     SplitSlots-1:0][ChunkCountWidth-1:0]                    retired_q;
   logic [BlockCountWidth-1:0]                                         first_block;
   logic [BlockCountWidth-1:0]                                         row_blocks_left;
+  logic [   FeatureWidth-1:0]                                         row_groups;
+  logic [   FeatureWidth-1:0]                                         merge_first_group;
+  logic [    MergeGroups-1:0]                                         merge_in_row;
 
   assign open       = open_valid_i && open_ready_i;
   assign final_take = final_valid_i && final_ready_i;
@@ -159,6 +172,28 @@ module gna_simd_checker
       lanes_active_i <= 9'(NumCores * LanesPerCore))
   else $error("gna_simd: %0d active lanes", lanes_active_i);
 
+  // Merge only lane groups that start below the row's end
+  assign row_groups        = features_i >> $clog2(MergeLanes);
+  assign merge_first_group = FeatureWidth'({merge_segment_i, merge_block_i, 2'b00});
+  for (genvar group = 0; group < MergeGroups; group++) begin : g_merge_group
+    assign merge_in_row[group] = row_groups > merge_first_group + FeatureWidth'(group);
+  end
+
+  merge_groups_in_row :
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
+      merge_write_i |-> (merge_groups_i & ~merge_in_row) == '0)
+  else $error("gna_simd: merge of lane groups past the row's end");
+
+  // Hold every lane group of the merge result that the merge does not write, to save its power
+  for (genvar group = 0; group < MergeGroups; group++) begin : g_merge_quiet
+    merge_group_quiet :
+    assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
+        !(merge_write_i && merge_groups_i[group]) |=> $stable(
+        merge_held_i[group]
+    ))
+    else $error("gna_simd: merge result lane group %0d changed without a merge of it", group);
+  end
+
   // Busy whenever a slot is held
   busy_while_slot_held :
   assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || stop_i) busy_q != '0 |-> !idle_i)
@@ -166,7 +201,9 @@ module gna_simd_checker
 
 endmodule
 
-bind gna_simd gna_simd_checker u_checker (
+bind gna_simd gna_simd_checker #(
+    .MergeLanes(GroupLanes)
+) u_checker (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .stop_i           (ctrl.stop),
@@ -197,5 +234,11 @@ bind gna_simd gna_simd_checker u_checker (
     .abc_blocks_i     (abc_wr.blocks),
     .abc_segment_i    (abc_segment),
     .lanes_active_i   (ctrl.perf_lanes_active),
-    .idle_i           (ctrl.simd_idle)
+    .idle_i           (ctrl.simd_idle),
+    .features_i       (ctrl.cfg.features),
+    .merge_write_i    (u_merge.merge_write),
+    .merge_segment_i  (u_merge.merge_segment_q),
+    .merge_block_i    (u_merge.merge_block_q),
+    .merge_groups_i   (u_merge.merge_groups_q),
+    .merge_held_i     (u_merge.written_q)
 );
