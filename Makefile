@@ -14,7 +14,7 @@ TB_F := dv/tb/tb.f
 
 .PHONY: ci lint elab test test-all unit formal synth clean
 
-ci: lint elab formal test
+ci: lint elab formal coverage mutants test
 
 # Verilator and slang on the shipped design, checkers included
 lint:
