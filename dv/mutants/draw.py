@@ -102,7 +102,7 @@ def main():
 
     wanted = {"control": args.count // 2, "datapath": args.count - args.count // 2}
     new_rows = []
-    next_id = len(existing) + 1
+    next_id = max([int(row[0][1:]) for row in existing], default=0) + 1
     for kind in ("control", "datapath"):
         drawn = shuf(by_kind[kind], f"{args.seed}-{kind}")
         per_unit = {}
