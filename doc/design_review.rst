@@ -86,16 +86,16 @@ under ``make test-all``; those tagged ``ci`` also run under ``make test``.
      - Hits win the banks and fills use idle cycles through small per-bank
        buffers. The tag store sustains one lookup per cycle. The test graph
        keeps each vertex's sources within the window's reach.
-     - ``perf_lane_utilization``; the figure misses its target (see the
-       README's known issues)
+     - ``perf_lane_utilization`` under ``make perf``, which also reports the
+       window hit rate. Meeting the target also took eight accumulator slots
+       per core, sixteen split slots and per-core request issue.
    * - Read channel busy: with 3-beat rows, short zero-skipped bursts or a
        bitmap read per edge, 64 IDs held too few beats to cover the latency.
      - medium
      - The target is measured with dense rows of 256 bytes and latency of 100 to
        250 cycles, no bitmap is read with skipping off, and the edge client has
        an ID quota.
-     - ``perf_read_busy``; the figure misses its target (see the README's known
-       issues)
+     - ``perf_read_busy`` under ``make perf``
    * - A self-loop edge with the self term on: a miss tag without the weight
        could not tell the two contributions apart.
      - low
@@ -108,7 +108,7 @@ under ``make test-all``; those tagged ``ci`` also run under ``make test``.
      - The aggregate pass adds the bias in the SIMD finalization after the
        rounding shift and before the only saturation. The bypass writes rows
        unchanged.
-     - ``review_bias_saturation``
+     - ``review_combine_first_bias_saturation``
    * - A split max vertex whose last chunk reads only zero-skipped rows: the
        chunk retired at once without passing its zero flag, and the lane gave
        -5 instead of 0. If it also sent an empty partial, it was counted twice.
@@ -129,4 +129,5 @@ under ``make test-all``; those tagged ``ci`` also run under ``make test``.
      - Every job, failed or not, advances the ring head before the interrupt,
        and clearing the error resumes at the advanced head. The same rule holds
        for a fetch error, a status-write error and an abort.
-     - ``review_ring_rule``, ``err_status``, ``err_abort``
+     - ``review_ring_error_feature``, ``review_ring_error_desc_fetch``,
+       ``review_ring_error_status``, ``review_ring_error_abort``

@@ -83,8 +83,15 @@ tagged ``ci``, and ``make test-all`` runs all of them.
    * - Reset
      - ``reset_mid_traffic``, ``review_reset_first_cycle`` (reset during an
        APB access, accesses in the first cycle after reset)
+   * - Source window
+     - ``mut_window_shared``, ``mut_window_local`` (bounds on feature reads per
+       row), ``skip_chain`` and ``chain_ring`` (invalidation between jobs)
+   * - Lane isolation in the merge unit
+     - ``mut_merge_row_end``
    * - Dataset shapes
-     - ``dataset_imdb_bin``, ``dataset_cora``, ``dataset_citeseer``
+     - ``dataset_imdb_bin``, ``dataset_cora``, ``dataset_citeseer`` on
+       intervals; ``dataset_*_full`` over the whole graphs in both orders
+       (``make datasets``)
    * - Performance targets
      - ``perf_lane_utilization``, ``perf_read_busy``, ``perf_feature_bytes``,
        ``perf_array_enable`` (``make perf``)
@@ -105,7 +112,11 @@ Coverage
 ``make coverage`` builds the testbench in Verilator with line and user
 coverage, runs every case and reports line and branch coverage per unit,
 without the testbench and checker files. ``dv/coverage/exclusions.txt`` lists
-each excluded point with its reason. The target is 90% of lines and branches.
+each excluded point with its reason. The target is 90% of lines and branches,
+and the last run measured 99.8% of lines and 99.3% of branches with 19 points
+excluded by 14 rules. Of the testbench's 36 cover bins, 30 were hit; the six
+missed ones are the multi-beat write bursts and EXOKAY responses described
+above.
 
 Formal proofs
 -------------
@@ -130,4 +141,5 @@ Mutants
 
 ``dv/mutants/`` holds 30 deliberate test bugs, one-line faults applied to
 copies of the RTL and run against the case that catches each one (``make
-mutants``). See its README.
+mutants``). 27 are killed by a case, one is proven equivalent by eqy, and two
+are waived as equivalent with a written reason. See its README.
