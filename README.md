@@ -97,11 +97,11 @@ counters, cross-checked against the testbench's count at the ports.
 
 | Figure | Target | Measured | Run |
 | --- | --- | --- | --- |
-| Lane utilization, disperse mode | at least 85% | 91.0% (window hit rate 88.3%) | `perf_lane_utilization` |
-| Lane utilization, concentrated only | reported | 85.8% (window hit rate 89.6%) | `perf_lane_utilization` |
+| Lane utilization, disperse mode | at least 85% | 90.4% (window hit rate 88.7%) | `perf_lane_utilization` |
+| Lane utilization, concentrated only | reported | 85.9% (window hit rate 89.6%) | `perf_lane_utilization` |
 | Read channel busy on window misses | at least 85% | 92.5% | `perf_read_busy` |
-| Feature bytes, half the blocks zero, against skipping off | at most 55% | 50.2% | `perf_feature_bytes` |
-| Array enable, d_in = 16 (40 tiles) | at most 3,200 cycles | 1,741 cycles | `perf_array_enable` |
+| Feature bytes, half the blocks zero, against skipping off | at most 55% | 49.9% | `perf_feature_bytes` |
+| Array enable, d_in = 16 (40 tiles) | at most 3,200 cycles | 1,817 cycles | `perf_array_enable` |
 | Array enable, d_in = 3,712 (one isolated tile) | at most 3,776 cycles | 3,763 cycles | `perf_array_enable` |
 
 The lane-utilization graph has 4,096 vertices with power-law degrees (average
@@ -119,12 +119,12 @@ datasets`, with ReLU and the self term, bit for bit against the model:
 
 | Graph | Order | Aggregation cycles | Combination cycles |
 | --- | --- | --- | --- |
-| IMDB-BIN (2,647 vertices, 28,624 edges, d = 144, d_out = 64, mean) | aggregate first | 52,100 | 24,609 |
-| | combine first | 42,282 | 27,238 |
-| Cora (2,708 vertices, 10,556 edges, d = 1,440, d_out = 128, sum) | aggregate first | 487,606 | 503,062 |
-| | combine first | 488,981 | 499,531 |
-| Citeseer (3,327 vertices, 9,104 edges, d = 3,712, d_out = 64, sum) | aggregate first | 1,772,842 | 1,795,111 |
-| | combine first | 1,410,567 | 1,425,005 |
+| IMDB-BIN (2,647 vertices, 28,624 edges, d = 144, d_out = 64, mean) | aggregate first | 52,109 | 24,629 |
+| | combine first | 42,299 | 27,229 |
+| Cora (2,708 vertices, 10,556 edges, d = 1,440, d_out = 128, sum) | aggregate first | 487,624 | 503,083 |
+| | combine first | 488,863 | 499,447 |
+| Citeseer (3,327 vertices, 9,104 edges, d = 3,712, d_out = 64, sum) | aggregate first | 1,751,916 | 1,773,947 |
+| | combine first | 1,404,444 | 1,418,543 |
 
 The two engines overlap, so the figures are not additive. At d = 1,440 and
 above, the combination engine sets the pace and the aggregation engine waits
@@ -158,9 +158,6 @@ a reason.
   at most 32 weight beats in flight, about 0.18 beat per cycle at a read
   latency of 100 to 250 cycles against the 0.5 the plan budgets. Layers such as
   Cora's (d_in 1,440, d_out 128) are then combination-bound.
-- An isolated 32x32 tile keeps the array enabled for d_in + 63 cycles, one more
-  than the plan's d_in + 62, because of the registered product stage. It is
-  within the limit of MAC cycles plus 64 (`perf_array_enable`).
 - Under synthesis the 1R1W macros leave a read of the word being written in the
   same cycle undefined. The SIMD merge unit forwards such reads; the other
   units have not been checked for reliance on it.
