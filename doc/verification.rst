@@ -94,7 +94,7 @@ tagged ``ci``, and ``make test-all`` runs all of them.
        (``make datasets``)
    * - Performance targets
      - ``perf_lane_utilization``, ``perf_read_busy``, ``perf_feature_bytes``,
-       ``perf_array_enable`` (``make perf``)
+       ``perf_array_enable`` (``make test`` and ``make perf``)
 
 Cover points
 ------------

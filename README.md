@@ -74,7 +74,7 @@ The test command is `make ci`, which runs:
 | `make formal` | SymbiYosys proofs at small sizes (buffer coordinator, split slot table, read ID pool) |
 | `make coverage` | Every top-level case in a Verilator build with line and branch coverage, failing below 90%; exclusions in `dv/coverage/exclusions.txt`, each with its reason |
 | `make mutants` | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each against its catching test |
-| `make test` | The memory interface's unit testbench and the top-level cases tagged `ci`, each from a random register state, against the reference model |
+| `make test` | The memory interface's unit testbench and the top-level cases tagged `ci`, each from a random register state, against the reference model, including the four performance-target cases |
 
 Further targets: `make test-all` runs every top-level case but the whole
 dataset graphs, `make datasets` runs those, `make perf` runs the cases that
@@ -92,8 +92,9 @@ reference model's prediction, so a write outside the outputs also fails.
 
 ## Measured results
 
-The performance targets are measured by `make perf` from the block's own
-counters, cross-checked against the testbench's count at the ports.
+The performance targets are measured by `make test` (and by `make perf`
+alone) from the block's own counters, cross-checked against the testbench's
+count at the ports. A missed target fails the case.
 
 | Figure | Target | Measured | Run |
 | --- | --- | --- | --- |
