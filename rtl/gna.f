@@ -11,6 +11,7 @@ rtl/if/gna_tile_if.sv
 rtl/if/gna_abcw_if.sv
 rtl/if/gna_abcr_if.sv
 rtl/if/gna_bias_if.sv
+rtl/lib/gna_ram_pkg.sv
 rtl/lib/gna_ram_1rw.sv
 rtl/lib/gna_ram_1r1w.sv
 rtl/lib/gna_fifo.sv

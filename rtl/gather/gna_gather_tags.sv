@@ -59,10 +59,12 @@ module gna_gather_tags
   logic match_q;
   logic [WindowBanks-1:0] bank_valid_q;
 
-  // Store one tag per slot
+  // Store one tag per slot. A lookup that meets a retag of its slot takes the
+  // retagged tag from the forward below, so the RAM's read data is not used then.
   gna_ram_1r1w #(
       .Depth(WindowBlocks),
-      .Width(TagWidth)
+      .Width(TagWidth),
+      .SameWordRead(1'b1)
   ) u_tag_ram (
       .clk_i  (clk_i),
       .we_i   (retag_i),

@@ -1,6 +1,8 @@
 // Single-port RAM wrapper
 
-module gna_ram_1rw #(
+module gna_ram_1rw
+  import gna_ram_pkg::*;
+#(
     parameter int unsigned Depth = 512,
     parameter int unsigned Width = 64,
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
@@ -13,63 +15,15 @@ module gna_ram_1rw #(
     output logic [    Width-1:0] rdata_o
 );
 
-  // Macro shapes of the platform, with their outline in nm
-  localparam int unsigned NumShapes = 9;
-  localparam longint unsigned ShapeDepth[NumShapes] = '{64, 64, 64, 64, 128, 256, 256, 256, 2048};
-  localparam longint unsigned ShapeWidth[NumShapes] = '{21, 25, 28, 256, 64, 32, 34, 256, 39};
-  localparam longint unsigned ShapeSizeX[NumShapes] = '{
-      5510,
-      13110,
-      14630,
-      33250,
-      16720,
-      8360,
-      8930,
-      33250,
-      20330
-  };
-  localparam longint unsigned ShapeSizeY[NumShapes] = '{
-      11200,
-      6000,
-      6000,
-      46800,
-      21600,
-      42000,
-      42000,
-      84000,
-      166600
-  };
-  localparam longint unsigned HaloNm = 2000;
-
-  // Pick the shape whose tiling takes the least area, halos included
-  function automatic int unsigned pick_shape();
-    longint unsigned best_area;
-    longint unsigned area;
-    int unsigned     best;
-    best = 0;
-    best_area = '1;
-    for (int unsigned i = 0; i < NumShapes; i++) begin
-      area = ((64'(Depth) + ShapeDepth[i] - 1) / ShapeDepth[i])
-           * ((64'(Width) + ShapeWidth[i] - 1) / ShapeWidth[i])
-           * (ShapeSizeX[i] + 2 * HaloNm) * (ShapeSizeY[i] + 2 * HaloNm);
-      if (area < best_area) begin
-        best_area = area;
-        best = i;
-      end
-    end
-    return best;
-  endfunction
-
 `ifdef GNA_ASAP7
-  // Arrays up to this size stay in registers
-  localparam int unsigned MaxRegisterBits = 4096;
-  localparam bit UseMacros = (Depth * Width > MaxRegisterBits);
+  localparam bit MacroLibrary = 1'b1;
 `else
-  localparam bit UseMacros = 1'b0;
+  localparam bit MacroLibrary = 1'b0;
 `endif
+  localparam bit UseMacros = MacroLibrary && (Depth * Width > MaxRegisterBits);
 
   if (UseMacros) begin : g_macros
-    localparam int unsigned Shape = pick_shape();
+    localparam int unsigned Shape = pick_shape(KIND_SRAM, Depth, Width);
     localparam int unsigned TileDepth = 32'(ShapeDepth[Shape]);
     localparam int unsigned TileWidth = 32'(ShapeWidth[Shape]);
     localparam int unsigned TileAddrWidth = $clog2(TileDepth);

@@ -180,11 +180,13 @@ module gna_simd_merge
 
   assign take_entry = {take_slot, take_block};
 
-  // Read the buffer entry, one RAM per lane group
+  // Read the buffer entry, one RAM per lane group. A take of the entry being written
+  // uses the forwarded sum instead of the read data.
   for (genvar group = 0; group < LaneGroups; group++) begin : g_ram
     gna_ram_1r1w #(
         .Depth(Entries),
-        .Width(GroupWidth)
+        .Width(GroupWidth),
+        .SameWordRead(1'b1)
     ) u_ram (
         .clk_i  (clk_i),
         .we_i   (merge_write && merge_groups_q[group]),
