@@ -767,13 +767,16 @@ a host abort stops the running job at once. From that cycle:
 
 The error registers keep the first error until CLEAR_ERROR. Later errors of the
 same job, including an abort and a failure of its own status write, are ignored
-by the error registers. A read error reports the address of the failing beat.
-Output rows and bitmaps are written as single-beat bursts, so a write error
-reports the address of the failing beat. If the descriptor fetch or the
-status write fails, no status record is written (or rewritten), the error
-registers report it with client 0 or 5, RING_HEAD advances and IRQ_STATUS.ERROR
-is set. An invalid descriptor writes its status record with error 7 and client
-7 (the command unit) without running a pass.
+by the error registers. If a read error and a write error reach the block in the
+same cycle, the read error is the first error. The error registers and the
+status record report it, and the write error is ignored as a later error of the
+job. A read error reports the address of the failing beat. Output rows and
+bitmaps are written as single-beat bursts, so a write error reports the address
+of the failing beat. If the descriptor fetch or the status write fails, no
+status record is written (or rewritten), the error registers report it with
+client 0 or 5, RING_HEAD advances and IRQ_STATUS.ERROR is set. An invalid
+descriptor writes its status record with error 7 and client 7 (the command
+unit) without running a pass.
 
 Performance targets
 -------------------

@@ -473,7 +473,7 @@ class CaseBuilder:
         model = gm.GnaModel(self.memory)
         self.model = model
         state = {"halted": False, "irq": 0, "err": (0, 0, 0, 0), "faults": [], "pending": [],
-                 "batch": None, "ring": ring}
+                 "batch": None, "ring": ring, "pairs": 0}
         for step, planned in zip(case["steps"], plan):
             op = step["op"]
             if op == "submit":
@@ -525,6 +525,10 @@ class CaseBuilder:
         for name, slot, addr in planned:
             job = self.jobs[name]
             faults = self.resolve_faults(name, slot, addr, state)
+            if job["spec"].get("pair_faults"):
+                # Hold the read error and the write error and release them in one cycle
+                s.add("axi_pair_errors", job["estimate"])
+                state["pairs"] += 1
             for fault in faults:
                 s.add("inject_%s" % fault.kind, "%010x" % fault.low, "%010x" % fault.high,
                       fault.resp)
@@ -543,6 +547,7 @@ class CaseBuilder:
         if state["pending"]:
             raise CaseError("a job with faults must be first in its batch")
         faults = []
+        paired = bool(self.jobs[name]["spec"].get("pair_faults", False))
         for spec in specs:
             resp = spec.get("resp", gm.RESP_SLVERR)
             array = spec["array"]
@@ -577,7 +582,7 @@ class CaseBuilder:
             chosen = None
             for i in order[:40]:
                 beat = candidates[int(i)]
-                fault = gm.Fault(kind, beat, beat, resp)
+                fault = gm.Fault(kind, beat, beat, resp, paired=paired)
                 trial = gm.GnaModel(self.memory.copy())
                 try:
                     trial.run(addr, slot, state["faults"] + faults + [fault])
@@ -642,6 +647,8 @@ class CaseBuilder:
         s.poll(REG["RING_HEAD"], ring.head, 0xFFFF, timeout)
         status = (2 if state["halted"] else 0) | (4 if ring.head == ring.tail else 0)
         s.poll(REG["STATUS"], status, 0x37, 20000)
+        if state["pairs"]:
+            s.add("check_pairs", state["pairs"])
         irq_enable = number(self.case.get("registers", {}).get("IRQ_ENABLE", 3))
         if state["irq"] & irq_enable:
             s.add("wait_irq", 1000)

@@ -767,13 +767,17 @@ def job_accesses(memory, desc, desc_addr, passes, sampled_by_pass):
 # Jobs
 
 class Fault:
-    """An injected AXI error: kind 'rd' or 'wr', inclusive byte range, response 2 or 3."""
+    """An injected AXI error: kind 'rd' or 'wr', inclusive byte range, response 2 or 3.
 
-    def __init__(self, kind, low, high, resp):
+    A paired read fault and write fault reach the block in one cycle.
+    """
+
+    def __init__(self, kind, low, high, resp, paired=False):
         self.kind = kind
         self.low = low
         self.high = high
         self.resp = resp
+        self.paired = paired
 
     def beats(self):
         return range(floor_beat(self.low), self.high + 1, BEAT)
@@ -816,6 +820,28 @@ def _fault_error(fault, beat, accesses, passes):
     first_any = min(a.pass_index for a in accesses)
     return {"code": code, "client": client, "address": beat, "pass": first_need.pass_index,
             "tile": first_need.tile, "stage": first_need.stage, "first_pass": first_any}
+
+
+def _drop_paired_write(errors):
+    """Errors left once a paired write error yields to the read error of its cycle.
+
+    The read error of the cycle is reported first and the write error is a later error of
+    the job. The read must be one the aggregation needs, and the write must belong to an
+    earlier tile of the same pass, which the block can issue while that read is outstanding.
+    """
+    paired = [e for e in errors if e.get("fault") is not None and e["fault"].paired]
+    if len(paired) < 2:
+        return errors
+    kinds = sorted(e["fault"].kind for e in paired)
+    if kinds != ["rd", "wr"]:
+        raise Unpredictable("paired faults need one read and one write error")
+    read = [e for e in paired if e["fault"].kind == "rd"][0]
+    write = [e for e in paired if e["fault"].kind == "wr"][0]
+    if read["stage"] != "agg":
+        raise Unpredictable("paired read error is not on a read of the aggregation")
+    if write["pass"] != read["pass"] or write["tile"] >= read["tile"]:
+        raise Unpredictable("paired write error is not in a tile before the read error")
+    return [e for e in errors if e is not write]
 
 
 class GnaModel:
@@ -931,7 +957,10 @@ class GnaModel:
                     raise Unpredictable("fault range covers several beats the job reads")
                 if any(r[2] is None for r in results):
                     raise Unpredictable("injected fault on a job with a data error")
-                errors.append(_fault_error(fault, hits[0], table[hits[0]], passes))
+                error = _fault_error(fault, hits[0], table[hits[0]], passes)
+                error["fault"] = fault
+                errors.append(error)
+        errors = _drop_paired_write(errors)
         if abort is not None or reset is not None:
             if errors:
                 raise Unpredictable("abort or reset of a job that fails by itself")

@@ -481,6 +481,30 @@ def check_fault_rules():
     assert [rows_state(memory, t) for t in range(3)] == [{"complete"}] * 3
     assert not memory.region_at(addr).written.any()
 
+    # Read and write errors in one cycle: the read error is kept, the write error ignored
+    memory = builder.memory.copy()
+    read_beat = first("feature", 2)
+    write_beat = first("out_row", 1, "writes")
+    pair = [gm.Fault("rd", read_beat, read_beat, 3, paired=True),
+            gm.Fault("wr", write_beat, write_beat, 2, paired=True)]
+    outcome = gm.GnaModel(memory).run(addr, slot, pair)
+    assert (outcome.code, outcome.client, outcome.address) == (2, 2, read_beat)
+    assert outcome.status_written and outcome.tiles is None
+    assert [rows_state(memory, t) for t in range(3)] == [{"unknown"}, {"unknown"},
+                                                         {"unchanged"}]
+
+    # Two errors left to timing, or a pair the block cannot issue, are refused
+    later_write = first("out_row", 2, "writes")
+    for faults in ([gm.Fault("rd", read_beat, read_beat, 3),
+                    gm.Fault("wr", write_beat, write_beat, 2)],
+                   [gm.Fault("rd", first("feature", 1), first("feature", 1), 3, paired=True),
+                    gm.Fault("wr", later_write, later_write, 2, paired=True)]):
+        try:
+            gm.GnaModel(builder.memory.copy()).run(addr, slot, faults)
+        except gm.Unpredictable:
+            continue
+        raise AssertionError("faults %s were not refused" % [hex(f.low) for f in faults])
+
     # Ranges that leave the outcome to timing are refused
     for fault in (gm.Fault("rd", addr + 0xC0, addr + 0xC0, 2),
                   gm.Fault("rd", first("feature", 1), first("feature", 1) + 64, 2)):
@@ -489,7 +513,8 @@ def check_fault_rules():
         except gm.Unpredictable:
             continue
         raise AssertionError("fault %#x..%#x was not refused" % (fault.low, fault.high))
-    print("faults: unchanged, complete and unknown tiles follow the error rules")
+    print("faults: unchanged, complete and unknown tiles follow the error rules, "
+          "a read error wins over a write error of the same cycle")
 
 
 def main():

@@ -321,6 +321,7 @@ module gna_tb;
   function automatic bit command_format(input string name, output string format);
     case (name)
       "seed", "axi_reorder", "wait_irq", "wait", "reset": format = "d";
+      "axi_pair_errors", "check_pairs": format = "d";
       "axi_rd_latency", "axi_wr_latency": format = "dd";
       "axi_stall": format = "ddddd";
       "load", "check": format = "s";
@@ -430,6 +431,21 @@ module gna_tb;
       end
 
       "clear_inject": u_mem.clear_injections();
+
+      "axi_pair_errors": begin
+        if (number[1] > 64'(MaxLatency)) begin
+          script_error("axi_pair_errors takes 0 to 1000000 cycles");
+          return;
+        end
+        u_mem.pair_errors(int'(number[1]));
+      end
+
+      "check_pairs": begin
+        result = int'(u_mem.paired_count());
+        if (result != int'(number[1]))
+          script_error($sformatf("check_pairs: %0d pairs, expected %0d", result, number[1]));
+        else $display("TB %0d error pairs released", number[1]);
+      end
 
       "apb_write": begin
         u_apb.write(offset, expected);
@@ -543,7 +559,7 @@ module gna_tb;
     // asynchronous reset acts from any start state
     rst_ni = 1'b1;
     #1 rst_ni = 1'b0;
-    test_mode = $test$plusargs("TEST_MODE") != 0;
+    test_mode   = $test$plusargs("TEST_MODE") != 0;
     line_number = 0;
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = DefaultMaxCycles;
 

@@ -46,6 +46,7 @@ module gna_tb_axi_mem
     int unsigned           beats;
     int unsigned           next_beat;
     longint unsigned       due;
+    bit                    held;
   } read_burst_t;
 
   typedef struct {
@@ -91,6 +92,7 @@ module gna_tb_axi_mem
   int unsigned stall_b;
   injection_t read_injections[$];
   injection_t write_injections[$];
+  int unsigned pair_limit;
 
   // Traffic state
   longint unsigned cycle;
@@ -100,6 +102,11 @@ module gna_tb_axi_mem
   write_burst_t writes[$];
   write_beat_t write_data[$];
   write_response_t responses[$];
+  bit pair_armed;
+  bit pair_release;
+  bit pair_taken;
+  longint unsigned hold_start;
+  int unsigned pairs;
 
   initial begin
     memory = new();
@@ -117,6 +124,12 @@ module gna_tb_axi_mem
     cycle = 0;
     presented = -1;
     last_burst = -1;
+    pair_limit = 0;
+    pair_armed = 1'b0;
+    pair_release = 1'b0;
+    pair_taken = 1'b0;
+    hold_start = 0;
+    pairs = 0;
   end
 
   // Script controls
@@ -165,6 +178,18 @@ module gna_tb_axi_mem
     write_injections.push_back(injection);
   endtask
 
+  // Hold the next error read beat and the next error write response, up to limit cycles, and
+  // release them in the same cycle
+  task automatic pair_errors(int unsigned limit);
+    pair_limit = limit;
+    pair_armed = limit != 0;
+    hold_start = 0;
+  endtask
+
+  function automatic int unsigned paired_count();
+    return pairs;
+  endfunction
+
   task automatic clear_injections();
     read_injections.delete();
     write_injections.delete();
@@ -195,32 +220,77 @@ module gna_tb_axi_mem
     return cycle + longint'(latency) - 1;
   endfunction
 
-  // Pick the read burst whose beat goes out next, or -1
+  // Pick the read burst whose beat goes out next, or -1, passing over a held burst
   function automatic int pick_read();
     int ready_count;
     int choice;
     if (reads.size() == 0) return -1;
-    if (!reorder) return (reads[0].due <= cycle) ? 0 : -1;
+    if (!reorder) begin
+      foreach (reads[i]) begin
+        if (!reads[i].held) return (reads[i].due <= cycle) ? i : -1;
+      end
+      return -1;
+    end
 
     // Keep the current burst going half the time
     if (last_burst >= 0 && last_burst < reads.size()) begin
-      if (reads[last_burst].due <= cycle && random.chance(KeepBurstPercent)) return last_burst;
+      if (reads[last_burst].due <= cycle && !reads[last_burst].held) begin
+        if (random.chance(KeepBurstPercent)) return last_burst;
+      end
     end
 
     ready_count = 0;
     foreach (reads[i]) begin
-      if (reads[i].due <= cycle) ready_count++;
+      if (reads[i].due <= cycle && !reads[i].held) ready_count++;
     end
     if (ready_count == 0) return -1;
     choice = int'(random.next() % ready_count);
     foreach (reads[i]) begin
-      if (reads[i].due <= cycle) begin
+      if (reads[i].due <= cycle && !reads[i].held) begin
         if (choice == 0) return i;
         choice--;
       end
     end
     return -1;
   endfunction
+
+  // Address of the next beat of a read burst
+  function automatic logic [AddrWidth-1:0] next_read_address(int burst);
+    return AddrWidth'((reads[burst].index + longint'(reads[burst].next_beat)) << 6);
+  endfunction
+
+  // Held read burst, or -1
+  function automatic int held_read();
+    foreach (reads[i]) begin
+      if (reads[i].held) return i;
+    end
+    return -1;
+  endfunction
+
+  // Error response at the head of the write responses, kept back while a pair is armed
+  function automatic bit write_error_first();
+    return responses.size() > 0 && responses[0].resp[1];
+  endfunction
+
+  function automatic bit write_error_due();
+    return write_error_first() && responses[0].due <= cycle;
+  endfunction
+
+  // Head write response that may go out now
+  function automatic bit response_ready();
+    if (responses.size() == 0 || responses[0].due > cycle) return 1'b0;
+    return !(pair_armed && write_error_first());
+  endfunction
+
+  // Present the next beat of a read burst
+  task automatic present_read(int burst);
+    presented = burst;
+    rvalid_o <= 1'b1;
+    rid_o <= reads[burst].id;
+    rdata_o <= memory.read_beat(reads[burst].index + longint'(reads[burst].next_beat));
+    rresp_o <= injected(read_injections, next_read_address(burst));
+    rlast_o <= reads[burst].next_beat + 1 == reads[burst].beats;
+  endtask
 
   // Commit buffered write beats to their bursts
   function automatic void drain_writes();
@@ -252,8 +322,11 @@ module gna_tb_axi_mem
       writes.delete();
       write_data.delete();
       responses.delete();
-      presented  = -1;
+      presented = -1;
       last_burst = -1;
+      pair_release = 1'b0;
+      pair_taken = 1'b0;
+      hold_start = 0;
       arready_o <= 1'b0;
       rvalid_o <= 1'b0;
       rid_o <= '0;
@@ -274,9 +347,15 @@ module gna_tb_axi_mem
         burst.beats = int'(arlen_i) + 1;
         burst.next_beat = 0;
         burst.due = due_cycle(read_latency_min, read_latency_max);
+        burst.held = 1'b0;
         reads.push_back(burst);
       end
       arready_o <= !random.chance(stall_ar);
+
+      // Check that the block took both responses of a released pair in one cycle
+      if (pair_taken && !(rvalid_o && rready_i && bvalid_o && bready_i))
+        tb_error("AXI paired error responses were not taken in one cycle");
+      pair_taken = 1'b0;
 
       // Retire the read beat taken this cycle
       if (rvalid_o && rready_i) begin
@@ -289,22 +368,49 @@ module gna_tb_axi_mem
         presented = -1;
       end
 
-      // Offer the next read beat
+      // Retire the write response taken this cycle
+      if (bvalid_o && bready_i) void'(responses.pop_front());
+
+      // Release a held error beat and error response together once both are waiting
+      pair_release = pair_armed && presented < 0 && (!bvalid_o || bready_i) &&
+          held_read() >= 0 && write_error_due();
+      if (pair_release) begin
+        int burst;
+        burst = held_read();
+        reads[burst].held = 1'b0;
+        present_read(burst);
+        pair_armed = 1'b0;
+        pair_taken = 1'b1;
+        pairs++;
+        $display("TB read error at 0x%010h and write error released at cycle %0d, held from %0d",
+                 next_read_address(burst), cycle, hold_start);
+        hold_start = 0;
+      end
+
+      // Give up on a pair whose partner does not come
+      if (pair_armed && (held_read() >= 0 || write_error_due())) begin
+        if (hold_start == 0) hold_start = cycle;
+        if (cycle - hold_start >= longint'(pair_limit)) begin
+          tb_error($sformatf("AXI error response held %0d cycles without a partner", pair_limit));
+          if (held_read() >= 0) reads[held_read()].held = 1'b0;
+          pair_armed = 1'b0;
+        end
+      end
+
+      // Offer the next read beat, holding the first error beat of a pair
       if (presented < 0) begin
         int pick;
         pick = random.chance(stall_r) ? -1 : pick_read();
-        if (pick >= 0) begin
-          longint unsigned index;
-          index = reads[pick].index + longint'(reads[pick].next_beat);
-          presented = pick;
-          rvalid_o <= 1'b1;
-          rid_o <= reads[pick].id;
-          rdata_o <= memory.read_beat(index);
-          rresp_o <= injected(read_injections, AddrWidth'(index << 6));
-          rlast_o <= reads[pick].next_beat + 1 == reads[pick].beats;
-        end else begin
-          rvalid_o <= 1'b0;
+        if (pick >= 0 && pair_armed && held_read() < 0) begin
+          logic [1:0] resp;
+          resp = injected(read_injections, next_read_address(pick));
+          if (resp[1]) begin
+            reads[pick].held = 1'b1;
+            pick = -1;
+          end
         end
+        if (pick >= 0) present_read(pick);
+        else rvalid_o <= 1'b0;
       end
 
       // Accept a write address
@@ -336,10 +442,13 @@ module gna_tb_axi_mem
       wready_o <= !random.chance(stall_w);
       drain_writes();
 
-      // Retire and offer write responses in order
-      if (bvalid_o && bready_i) void'(responses.pop_front());
-      if (!bvalid_o || bready_i) begin
-        if (responses.size() > 0 && responses[0].due <= cycle && !random.chance(stall_b)) begin
+      // Offer write responses in order, holding the error response of a pair
+      if (pair_release) begin
+        bvalid_o <= 1'b1;
+        bid_o <= responses[0].id;
+        bresp_o <= responses[0].resp;
+      end else if (!bvalid_o || bready_i) begin
+        if (response_ready() && !random.chance(stall_b)) begin
           bvalid_o <= 1'b1;
           bid_o <= responses[0].id;
           bresp_o <= responses[0].resp;
