@@ -473,7 +473,8 @@ class CaseBuilder:
         model = gm.GnaModel(self.memory)
         self.model = model
         state = {"halted": False, "irq": 0, "err": (0, 0, 0, 0), "faults": [], "pending": [],
-                 "batch": None, "ring": ring, "pairs": 0}
+                 "batch": None, "ring": ring, "pairs": 0,
+                 "irq_enable": self.initial_irq_enable()}
         for step, planned in zip(case["steps"], plan):
             op = step["op"]
             if op == "submit":
@@ -496,6 +497,10 @@ class CaseBuilder:
                 s.apb_write(REG["CTRL"], CTRL_ENABLE)
             elif op == "ring_write_busy":
                 self.step_ring_write_busy(step, state)
+            elif op == "irq_enable":
+                self.step_irq_enable(step, state)
+            elif op == "irq_clear":
+                self.step_irq_clear(step, state)
             else:
                 raise CaseError("unknown step %s" % op)
         if state["pending"] or state["batch"] is not None:
@@ -649,13 +654,13 @@ class CaseBuilder:
         s.poll(REG["STATUS"], status, 0x37, 20000)
         if state["pairs"]:
             s.add("check_pairs", state["pairs"])
-        irq_enable = number(self.case.get("registers", {}).get("IRQ_ENABLE", 3))
-        if state["irq"] & irq_enable:
+        if state["irq"] & state["irq_enable"]:
             s.add("wait_irq", 1000)
         s.apb_read(REG["IRQ_STATUS"], state["irq"], 3)
-        s.apb_write(REG["IRQ_STATUS"], 3)
-        s.apb_read(REG["IRQ_STATUS"], 0, 3)
-        state["irq"] = 0
+        if not step.get("keep_irq"):
+            s.apb_write(REG["IRQ_STATUS"], 3)
+            s.apb_read(REG["IRQ_STATUS"], 0, 3)
+            state["irq"] = 0
         code, client, address, index = state["err"]
         s.apb_read(REG["ERR_CODE"], code | client << 8, 0x70F)
         s.apb_read(REG["ERR_ADDR_LO"], address & 0xFFFFFFFF)
@@ -713,12 +718,13 @@ class CaseBuilder:
         self.batches.append(batch)
         s.add("tbcount")
         self.tbcount_labels.append(batch["label"] + ".end")
+        setup = step.get("setup", "full")
         state.update({"halted": False, "irq": 0, "err": (0, 0, 0, 0), "pending": [],
-                      "batch": None, "ring": new_ring})
+                      "batch": None, "ring": new_ring,
+                      "irq_enable": self.initial_irq_enable() if setup == "full" else 3})
         if state["faults"]:
             s.add("clear_inject")
             state["faults"] = []
-        setup = step.get("setup", "full")
         if setup == "full":
             self.setup_registers(new_ring)
         else:
@@ -790,6 +796,28 @@ class CaseBuilder:
         s.apb_read(REG["RING_BASE_LO"], ring.base & 0xFFFFFF00)
         s.apb_read(REG["RING_BASE_HI"], ring.base >> 32, 0xFF)
         s.apb_read(REG["RING_SIZE"], ring.size, 0xFFFF)
+
+    def initial_irq_enable(self):
+        return number(self.case.get("registers", {}).get("IRQ_ENABLE", 3))
+
+    def check_irq(self, state):
+        s = self.script
+        s.add("irq_level", int(bool(state["irq"] & state["irq_enable"])))
+        s.apb_read(REG["IRQ_STATUS"], state["irq"], 3)
+
+    def step_irq_enable(self, step, state):
+        enable = number(step["enable"])
+        self.script.comment("IRQ_ENABLE %d with IRQ_STATUS %d" % (enable, state["irq"]))
+        self.script.apb_write(REG["IRQ_ENABLE"], enable)
+        state["irq_enable"] = enable & 3
+        self.check_irq(state)
+
+    def step_irq_clear(self, step, state):
+        bits = number(step["bits"])
+        self.script.comment("clear IRQ_STATUS bits %d of %d" % (bits, state["irq"]))
+        self.script.apb_write(REG["IRQ_STATUS"], bits)
+        state["irq"] &= ~bits
+        self.check_irq(state)
 
     def step_clear_error(self, step, state):
         s = self.script

@@ -220,10 +220,17 @@ module gna_tb;
   );
 
   gna_tb_irq_monitor u_irq (
-      .clk_i  (clk),
-      .rst_ni (rst_ni),
-      .irq_i  (irq),
-      .rises_o(irq_rises)
+      .clk_i    (clk),
+      .rst_ni   (rst_ni),
+      .irq_i    (irq),
+      .psel_i   (psel),
+      .penable_i(penable),
+      .pwrite_i (pwrite),
+      .paddr_i  (paddr),
+      .pwdata_i (pwdata),
+      .pready_i (pready),
+      .prdata_i (prdata),
+      .rises_o  (irq_rises)
   );
 
   // Port counts since the last reset or counter clear
@@ -321,7 +328,7 @@ module gna_tb;
   function automatic bit command_format(input string name, output string format);
     case (name)
       "seed", "axi_reorder", "wait_irq", "wait", "reset": format = "d";
-      "axi_pair_errors", "check_pairs": format = "d";
+      "irq_level", "axi_pair_errors", "check_pairs": format = "d";
       "axi_rd_latency", "axi_wr_latency": format = "dd";
       "axi_stall": format = "ddddd";
       "load", "check": format = "s";
@@ -490,6 +497,19 @@ module gna_tb;
 
       "wait": begin
         for (longint unsigned i = 0; i < number[1]; i++) @(posedge clk);
+      end
+
+      "irq_level": begin
+        if (number[1] > 1) begin
+          script_error("irq_level takes 0 or 1");
+          return;
+        end
+
+        // Sample the pin in the cycle after the last access took effect
+        @(posedge clk);
+        if (irq !== number[1][0])
+          script_error($sformatf("irq_o is %b, expected %0d", irq, number[1][0]));
+        else $display("TB irq_o is %0d", number[1]);
       end
 
       "reset": begin
