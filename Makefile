@@ -84,12 +84,12 @@ COV_SOURCES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv $(TB_F) dv/tb/*.sv)
 $(COV_BIN): $(COV_SOURCES)
 	mkdir -p $(COV_DIR)
 	$(PYTHON) dv/flatten_filelist.py $(RTL_F) $(CHECK_F) $(TB_F) > $(COV_DIR)/tb.f
-	verilator --binary --timing --assert --coverage-line --coverage-user -j $(JOBS) \
-	  -f $(COV_DIR)/tb.f --top-module gna_tb -Mdir $(COV_DIR)/obj -o gna_tb_cov
+	verilator --binary --timing --assert --coverage-line --coverage-user --x-initial unique \
+	  -j $(JOBS) -f $(COV_DIR)/tb.f --top-module gna_tb -Mdir $(COV_DIR)/obj -o gna_tb_cov
 
 coverage: $(COV_BIN)
 	rm -rf $(COV_DIR)/tests
-	-SIM_CMD="$(abspath $(COV_BIN))" \
+	-SIM_CMD="$(abspath $(COV_BIN)) +verilator+rand+reset+2 +verilator+seed+{seed}" \
 	  $(PYTHON) dv/run_tests.py --all --exclude-tag dataset_full -j $(JOBS) --build $(COV_DIR)/tests
 	$(PYTHON) dv/coverage/cov_report.py --exclude dv/coverage/exclusions.txt \
 	  --binary $(COV_BIN) --out $(COV_DIR)/report $(COV_DIR)/tests

@@ -11,6 +11,7 @@ import re
 import subprocess
 import sys
 import time
+import zlib
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 DV = os.path.join(ROOT, "dv")
@@ -190,6 +191,11 @@ def cross_check(batch, perf, counts_by_label):
 
 # Running one case
 
+def state_seed(name):
+    """Nonzero start-state seed that stays the same for a case name."""
+    return zlib.crc32(name.encode()) % 0x7FFFFFFF + 1
+
+
 def run_case(name, case, args):
     import build_case
 
@@ -210,6 +216,11 @@ def run_case(name, case, args):
     if not sim_cmd:
         result["reason"] = "SIM_CMD is not set, the simulation cannot run"
         return result
+    # Give each case its own start state where the command takes a seed
+    if "{seed}" in sim_cmd:
+        seed = state_seed(name)
+        sim_cmd = sim_cmd.replace("{seed}", str(seed))
+        result["notes"].append("random start state, seed %d" % seed)
     script = os.path.abspath(os.path.join(outdir, "script.txt"))
     command = "%s +SCRIPT=%s +MAX_CYCLES=%d" % (sim_cmd, script, manifest["max_cycles"])
     log_path = os.path.join(outdir, "sim.log")
