@@ -24,7 +24,8 @@ sys.path.insert(0, os.path.join(DV, "model"))
 
 PERF_LINE = re.compile(r"^\s*PERF\s+(\S+)\s+(\d+)\s*$")
 TBCOUNT_LINE = re.compile(r"^\s*TBCOUNT\s+(\w+)\s+(\d+)\s*$")
-TBCOUNT_KEYS = ("rd_busy", "rd_beats", "wr_beats", "cycles")
+TBCOUNT_KEYS = ("rd_busy", "rd_beats", "wr_beats", "range_beats", "range_first", "range_last",
+                "cycles")
 
 
 def load_known():
@@ -98,10 +99,54 @@ def ratio(numerator, denominator):
     return numerator / denominator
 
 
-def evaluate_target(target, perf, batches):
+def weight_stream(target, counter, counts, weight_range):
+    """Return (met, text) for the weight-wait figures of one batch."""
+    label = target["batch"]
+    end = counts.get(label + ".end")
+    if end is None or weight_range is None:
+        raise KeyError("missing testbench weight count for %s" % label)
+    wait, mac, comb = counter("WEIGHT_WAIT"), counter("MAC_CYCLES"), counter("COMB_CYCLES")
+    weight_bytes = counter("RD_BYTES_WEIGHT")
+    beats = end["range_beats"]
+    span = end["range_last"] - end["range_first"] + 1 if beats else 0
+    value = ratio(wait, mac)
+    text = ("WEIGHT_WAIT %d of MAC_CYCLES %d (%.1f%%), COMB_CYCLES %d (%.2f x MAC), "
+            "%.3f weight beats per combination cycle, testbench %d matrix beats in %d cycles "
+            "(%.3f per cycle)" % (wait, mac, 100 * value, comb, ratio(comb, mac),
+                                   ratio(weight_bytes, 64 * comb), beats, span,
+                                   ratio(beats, span) if span else 0.0))
+    problems = []
+
+    # Counter consistency and the testbench's own weight count
+    if mac + wait > comb:
+        problems.append("MAC_CYCLES + WEIGHT_WAIT above COMB_CYCLES")
+    if 64 * beats > weight_bytes:
+        problems.append("testbench counted %d matrix beats, RD_BYTES_WEIGHT %d bytes" % (
+            beats, weight_bytes))
+    if beats < weight_range["beats"]:
+        problems.append("%d matrix beats read, the matrix has %d" % (beats,
+                                                                     weight_range["beats"]))
+    if target["figure"] == "weight_wait":
+        met = value <= target["max"]
+        text = "weight wait of %s: %s, target at most %.0f%%" % (label, text,
+                                                                 100 * target["max"])
+    else:
+        # With weights slower than the array, the wait must cover most of the
+        # weight stream's span beyond the MAC cycles, or the counter is not live
+        floor = (span - mac) // 2
+        met = span > 2 * mac and wait >= floor
+        text = "weight wait counter of %s with weights throttled: %s, needs a span above " \
+            "2 x MAC_CYCLES and WEIGHT_WAIT at least %d" % (label, text, floor)
+    if problems:
+        text += "; " + "; ".join(problems)
+    return met and not problems, text
+
+
+def evaluate_target(target, perf, manifest, counts):
     """Return (met, text) for one performance target."""
     figure = target["figure"]
     label = target["batch"]
+    batches = manifest["batches"]
 
     def counter(name, which=label):
         key = "%s.%s" % (which, name)
@@ -109,6 +154,9 @@ def evaluate_target(target, perf, batches):
             raise KeyError("missing PERF %s" % key)
         return perf[key]
 
+    if figure in ("weight_wait", "weight_wait_live"):
+        return weight_stream(target, counter, counts,
+                             manifest.get("weight_ranges", {}).get(label))
     if figure == "lane_utilization":
         value = ratio(counter("LANE_BUSY"), 256 * counter("AGG_CYCLES"))
         hits, misses = counter("WINDOW_HITS"), counter("WINDOW_MISSES")
@@ -271,7 +319,7 @@ def run_case(name, case, args):
             problems += cross_check(batch, perf, counts_by_label)
     for target in manifest["targets"]:
         try:
-            met, text = evaluate_target(target, perf, manifest["batches"])
+            met, text = evaluate_target(target, perf, manifest, counts_by_label)
         except (KeyError, ValueError) as error:
             met, text = False, "%s of %s cannot be computed: %s" % (
                 target["figure"], target["batch"], error)

@@ -30,7 +30,7 @@ COUNTERS = [
     ("RD_BYTES_DESC", 0x110), ("RD_BYTES_EDGE", 0x114), ("RD_BYTES_GATHER", 0x118),
     ("RD_BYTES_WEIGHT", 0x11C), ("WR_BYTES", 0x120), ("ARRAY_CYCLES", 0x124),
     ("MAC_CYCLES", 0x128), ("WINDOW_HITS", 0x12C), ("WINDOW_MISSES", 0x130), ("JOBS", 0x134),
-    ("TILES", 0x138),
+    ("TILES", 0x138), ("WEIGHT_WAIT", 0x13C),
 ]
 RESET_VALUES = {
     "ID": 0x474E4101, "CTRL": 0, "IRQ_STATUS": 0, "IRQ_ENABLE": 0, "RING_BASE_LO": 0,
@@ -96,6 +96,7 @@ class CaseBuilder:
         self.script = Script()
         self.batches = []
         self.tbcount_labels = []
+        self.weight_ranges = {}
         self.expect_files = []
         self.total_timeout = 0
         if "random" in case:
@@ -426,7 +427,7 @@ class CaseBuilder:
         s.apb_read(REG["RING_HEAD"], 0)
         s.apb_read(REG["ERR_CODE"], 0)
         s.apb_read(0x134, 0)
-        for offset in (0x038, 0x03C, 0x048, 0x0FC, 0x13C, 0xFFC):
+        for offset in (0x038, 0x03C, 0x048, 0x0FC, 0x140, 0xFFC):
             s.apb_write(offset, 0xFFFFFFFF)
             s.apb_read(offset, 0)
         s.apb_write(REG["ARB_SHARE"], 0x01FF0310)
@@ -495,6 +496,12 @@ class CaseBuilder:
                 self.step_disable(step, state)
             elif op == "enable":
                 s.apb_write(REG["CTRL"], CTRL_ENABLE)
+            elif op == "write":
+                if state["batch"] is not None:
+                    raise CaseError("register writes go between batches")
+                s.comment("write %s" % step["register"])
+                s.apb_write(REG[step["register"]], number(step["value"]))
+                s.apb_read(REG[step["register"]], number(step["value"]))
             elif op == "ring_write_busy":
                 self.step_ring_write_busy(step, state)
             elif op == "irq_enable":
@@ -510,6 +517,7 @@ class CaseBuilder:
             "name": case.get("name"), "tags": case.get("tags", []),
             "max_cycles": self.total_timeout + 200000, "batches": self.batches,
             "tbcount_labels": self.tbcount_labels, "targets": case.get("targets", []),
+            "weight_ranges": self.weight_ranges,
             "expect_files": self.expect_files, "init_beats": init_beats,
         }
         with open(os.path.join(self.outdir, "manifest.json"), "w") as out:
@@ -524,6 +532,7 @@ class CaseBuilder:
             state["batch"] = {"label": label, "jobs": [], "outcomes": [], "clean": True,
                               "array_tiles": 0, "tiles": 0, "timeout": 0}
             s.comment("batch %s" % label)
+            self.count_weight_range(label, planned)
             s.apb_write(REG["CTRL"], CTRL_ENABLE | CTRL_CLEAR_COUNTERS)
             s.add("tbcount")
             self.tbcount_labels.append(label + ".start")
@@ -544,6 +553,21 @@ class CaseBuilder:
         ring.tail = (planned[-1][1] + 1) % ring.size
         s.comment("submit %s" % " ".join(p[0] for p in planned))
         s.apb_write(REG["RING_TAIL"], ring.tail)
+
+    def count_weight_range(self, label, planned):
+        """Have the testbench count the weight matrix beats of a batch that a target
+        measures; such a batch holds one job."""
+        figures = ("weight_wait", "weight_wait_live")
+        if not any(t["figure"] in figures and t["batch"] == label
+                   for t in self.case.get("targets", [])):
+            return
+        if len(planned) != 1:
+            raise CaseError("batch %s measures weight reads of one job only" % label)
+        fields = self.jobs[planned[0][0]]["fields"]
+        size = 32 * fields["d_in"] * gm.column_blocks(fields["d_out"])
+        low = fields["weight_addr"]
+        self.script.add("count_range", "%010x" % low, "%010x" % (low + size))
+        self.weight_ranges[label] = {"low": low, "beats": size // 64}
 
     def resolve_faults(self, name, slot, addr, state):
         specs = self.jobs[name]["spec"].get("faults", [])

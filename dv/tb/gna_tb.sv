@@ -264,17 +264,50 @@ module gna_tb;
     end
   end
 
+  // Read beats within the counted address range, by the address of each beat
+  logic [AddrWidth-1:0] range_low;
+  logic [AddrWidth-1:0] range_high;
+  logic [AddrWidth-1:0] beat_address[2**AxiIdWidth];
+  longint unsigned range_beats;
+  longint unsigned range_first;
+  longint unsigned range_last;
+
+  initial begin
+    range_low = '0;
+    range_high = '0;
+    range_beats = 0;
+    range_first = 0;
+    range_last = 0;
+  end
+
   longint unsigned base_cycles;
   longint unsigned base_read_busy;
   longint unsigned base_read_beats;
   longint unsigned base_write_beats;
+  longint unsigned base_range_beats;
 
   function automatic void restart_counts();
     base_cycles = cycles;
     base_read_busy = read_busy;
     base_read_beats = read_beats;
     base_write_beats = write_beats;
+    base_range_beats = range_beats;
   endfunction
+
+  // Count beats in range
+  always @(posedge clk) begin
+    if (rvalid === 1'b1 && rready === 1'b1) begin
+      beat_address[rid] <= beat_address[rid] + AddrWidth'(BeatBytes);
+      if (beat_address[rid] >= range_low && beat_address[rid] < range_high) begin
+        range_beats <= range_beats + 1;
+        range_last  <= cycles;
+        if (range_beats == base_range_beats) range_first <= cycles;
+      end
+    end
+
+    // Start a burst after the last beat of the previous one on the same ID
+    if (arvalid === 1'b1 && arready === 1'b1) beat_address[arid] <= araddr;
+  end
 
   // Reset asserted in the access phase of an APB read, which then waits for pready
   task automatic reset_during_access(input logic [ApbAddrWidth-1:0] offset, int unsigned length);
@@ -333,7 +366,7 @@ module gna_tb;
       "axi_stall": format = "ddddd";
       "load", "check": format = "s";
       "inject_rd", "inject_wr", "apb_read": format = "hhh";
-      "apb_write": format = "hh";
+      "apb_write", "count_range": format = "hh";
       "poll": format = "hhhd";
       "reset_apb": format = "hd";
       "perf": format = "sh";
@@ -540,10 +573,24 @@ module gna_tb;
         $display("PERF %s %0d", words[1], data);
       end
 
+      "count_range": begin
+        if (number[1] > number[2]) begin
+          script_error("count_range needs LO <= HI");
+          return;
+        end
+        range_low  = AddrWidth'(number[1]);
+        range_high = AddrWidth'(number[2]);
+      end
+
       "tbcount": begin
+        bit range_seen;
+        range_seen = range_beats != base_range_beats;
         $display("TBCOUNT rd_busy %0d", read_busy - base_read_busy);
         $display("TBCOUNT rd_beats %0d", read_beats - base_read_beats);
         $display("TBCOUNT wr_beats %0d", write_beats - base_write_beats);
+        $display("TBCOUNT range_beats %0d", range_beats - base_range_beats);
+        $display("TBCOUNT range_first %0d", range_seen ? range_first - base_cycles : 0);
+        $display("TBCOUNT range_last %0d", range_seen ? range_last - base_cycles : 0);
         $display("TBCOUNT cycles %0d", cycles - base_cycles);
       end
 
