@@ -95,6 +95,11 @@ tagged ``ci``, and ``make test-all`` runs all of them.
    * - Performance targets
      - ``perf_lane_utilization``, ``perf_read_busy``, ``perf_feature_bytes``,
        ``perf_array_enable`` (``make test`` and ``make perf``)
+   * - Weight wait at Citeseer's layer shape (d_in 3,712, d_out 64, read
+       latency 100 to 250)
+     - ``perf_weight_stream_citeseer`` (``make test`` and ``make perf``)
+   * - Weight wait at d_in 4,096 and d_out 64 (read latency 100 to 250)
+     - ``perf_weight_stream_4096`` (``make test`` and ``make perf``)
 
 Cover points
 ------------
