@@ -13,11 +13,12 @@ module gna_ram_1r1w_checker #(
     input logic [AddrWidth-1:0] raddr_i
 );
 
-  // Check only once the enables are known, since the wrapper sees no reset
+  // Check from the second edge on and only with known enables. The wrapper sees no
+  // reset, and at the first edge its enables come from registers not yet reset.
   if (!SameWordRead) begin : g_same_word
     same_word_read :
     assert property (@(posedge clk_i) disable iff ($isunknown({we_i, re_i}))
-        !((we_i != '0) && (re_i != '0) && (waddr_i == raddr_i)))
+        1'b1 |=> !((we_i != '0) && (re_i != '0) && (waddr_i == raddr_i)))
     else $error("%m: read of the word written in the same cycle");
   end
 
