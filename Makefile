@@ -59,9 +59,10 @@ datasets: $(BUILD)/tb.f
 mutants: | $(BUILD)
 	SIM_CMD_FILELIST="$(SIM_CMD_FILELIST)" $(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants
 
-# Unit testbench of the memory interface
+# Unit testbenches of the memory interface and the FIFO
 unit:
 	$(call sim_run,dv/unit/mem/mem.f,gna_mem_tb,$(SEED))
+	$(call sim_run,dv/unit/fifo/fifo.f,gna_fifo_tb,$(SEED))
 
 # Proofs at small sizes
 formal:

@@ -14,6 +14,7 @@ rtl/if/gna_bias_if.sv
 rtl/lib/gna_ram_pkg.sv
 rtl/lib/gna_ram_1rw.sv
 rtl/lib/gna_ram_1r1w.sv
+rtl/lib/gna_fifo_ram.sv
 rtl/lib/gna_fifo.sv
 rtl/lib/gna_clock_gate.sv
 rtl/lib/gna_reset_sync.sv

@@ -2,6 +2,8 @@ rtl/pkg/gna_pkg.sv
 rtl/if/gna_ctrl_if.sv
 rtl/if/gna_rd_if.sv
 rtl/if/gna_wr_if.sv
+rtl/lib/gna_fifo_ram.sv
+rtl/lib/gna_fifo_ram_checker.sv
 rtl/lib/gna_fifo.sv
 rtl/lib/gna_fifo_checker.sv
 rtl/lib/gna_ram_pkg.sv
