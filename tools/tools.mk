@@ -27,9 +27,9 @@ SYNTH_TOPS ?= $(SYNTH_UNITS)
 SYNTH_FILES ?= rtl/gna.f
 SYNTH_SDC ?= syn/gna_top.sdc
 SYNTH_BLACKBOXES ?=
-# Register arrays up to this size are built from flip-flops: the gather staging
-# and write-back FIFOs (up to 18,752 bits) stay in flip-flops by design
-SYNTH_MEMORY_LIMIT ?= 32768
+# Register arrays up to this size are built from flip-flops, and a larger one
+# stops synthesis, so every larger array goes through the RAM wrappers
+SYNTH_MEMORY_LIMIT ?= 4096
 SYNTH_DIR ?= $(BUILD)/synth
 SYNTH_THREADS ?= $(shell nproc)
 SYNTH_PLATFORM ?= $(FLOW_HOME)/platforms/asap7
