@@ -802,3 +802,54 @@ cross-checks them with its own count at the ports.
    * - Array enable
      - ARRAY_CYCLES against MAC cycles plus 64 per 32x32 tile
      - at most MAC cycles plus 64 per tile
+
+Storage
+-------
+
+The block is built for low power, and this decides where it keeps its state.
+Every storage array larger than 4,096 bits is built from the RAM wrappers and
+maps onto the platform's SRAM and register-file macros, whether or not
+synthesis would infer it as a memory. Synthesis stops on any register array
+larger than 4,096 bits.
+
+Flip-flops hold the pipeline and skid registers. They also hold control arrays
+of one or two bits per entry, such as valid bits, where the array needs a clear
+of every entry at once or more than one access per cycle. Data storage always
+goes into RAM. The table below lists every array over 4,096 bits that stays in
+flip-flops, with its size and reason.
+
+A FIFO larger than 4,096 bits keeps its entries in a two-port RAM and up to
+three entries ahead of the RAM in flip-flops. It shows its head entry in the
+cycle after the push, as a flip-flop FIFO does, and it passes one entry per
+cycle. A two-port RAM never reads the word that it writes in the same cycle,
+unless its instance forwards or discards that read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 12 28
+
+   * - Unit
+     - Array
+     - Bits
+     - Reason
+   * - Memory interface, scheduler, command unit, buffer coordinator,
+       combination write-back
+     - None
+     - 0
+     - Every array over 4,096 bits is in RAM.
+   * - Sampling unit
+     - Not yet listed
+     -
+     -
+   * - Gather unit
+     - Not yet listed
+     -
+     -
+   * - SIMD unit
+     - Not yet listed
+     -
+     -
+   * - Combination array, loaders and weight buffer
+     - Not yet listed
+     -
+     -

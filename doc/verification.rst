@@ -141,6 +141,82 @@ also written as a concurrent assertion in the unit's bound checker:
   offered exactly when one is free (PDR, complete). The harness assumes what
   the memory interface's checker asserts, that only IDs in flight return.
 
+Storage list
+------------
+
+The storage rule of the interface specification puts every array over 4,096
+bits into RAM. The table lists each array over 4,096 bits that the RTL held in
+flip-flops before the rule was applied, with its size in bits at ``gna_top``'s
+default parameters and where it is held now. A FIFO's size is its depth times
+its width. The list was made by elaborating ``gna_top`` and counting the
+flip-flop bits of each named array and of each memory inferred outside the RAM
+wrappers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 22 16 22
+
+   * - Unit
+     - File
+     - Array
+     - Bits before
+     - After
+   * - Combination write-back
+     - ``rtl/comb/gna_comb_out.sv``
+     - ``u_row_fifo``, 64 x 293
+     - 18,752
+     - RAM, with a 879-bit show-ahead stage
+   * - Combination write-back
+     - ``rtl/comb/gna_comb_out.sv``
+     - ``u_bypass_fifo``, 8 x 550
+     - 4,400
+     - RAM, with a 1,650-bit show-ahead stage
+   * - Memory interface, scheduler, command unit, buffer coordinator
+     - ``rtl/mem/``, ``rtl/sched/``, ``rtl/cmd/``, ``rtl/abc/``
+     - None
+     - 0
+     - No change needed
+   * - Combination weight buffer
+     - ``rtl/comb/gna_comb_wbuf.sv``
+     - ``u_stage``, 32 x 524
+     - 16,768
+     - Not yet listed
+   * - Combination array
+     - ``rtl/comb/gna_comb_skew.sv``
+     - ``next_q``, 32 x 512
+     - 16,384
+     - Not yet listed
+   * - Combination array
+     - ``rtl/comb/gna_comb_skew.sv``
+     - ``block_q``, 32 x 512
+     - 16,384
+     - Not yet listed
+   * - Gather unit
+     - ``rtl/gather/gna_gather_stage.sv``
+     - ``u_fifo`` of each of 4 banks in each of 4 cores, 8 x 533 each
+     - 16 x 4,264
+     - Not yet listed
+   * - SIMD unit
+     - ``rtl/simd/gna_simd_core.sv``
+     - ``acc_q`` of each of 4 cores, 8 slots x 4 blocks x 64 lanes x 32
+     - 4 x 65,536
+     - Not yet listed
+
+Two groups sit at or near the limit and stay in flip-flops. The gather tag
+store's valid and written bits, ``valid_q`` and ``written_q`` in
+``rtl/gather/gna_gather_tags.sv``, are 4,096 bits each, one bit per window
+block. The scheduler's record slot fields in
+``rtl/sched/gna_sched_intake.sv`` total 6,096 bits over eight slots, in eight
+separate arrays of at most 3,072 bits.
+
+``gna_fifo`` itself moves an instance over 4,096 bits into RAM, behind the same
+ports. Its bound checker asserts that no entry is lost or doubled, that the head
+entry is always in the show-ahead stage and that the stage holds or awaits two
+entries whenever the RAM holds any. ``make unit`` runs ``gna_fifo_tb``, which
+drives random pushes, pops and flushes at several rates into four FIFO sizes,
+both arrangements included, and compares the head, count, empty and full
+outputs with a reference queue every cycle.
+
 Mutants
 -------
 
