@@ -110,16 +110,15 @@ module gna_mem_rd_ctx
     end
   end
 
-  // Keep the table idle in reset, when the enables are not yet known
   gna_ram_1r1w #(
       .Depth(NumReadIds),
       .Width(CtxWidth)
   ) u_ctx_ram (
       .clk_i  (clk_i),
-      .we_i   (rst_ni && alloc_valid_q),
+      .we_i   (alloc_valid_q),
       .waddr_i(alloc_id_q),
       .wdata_i(alloc_ctx),
-      .re_i   (rst_ni && beat_valid_q),
+      .re_i   (beat_valid_q),
       .raddr_i(beat_id_q),
       .rdata_o(ctx)
   );
