@@ -81,10 +81,8 @@ module gna_fifo_ram #(
   assign stage_room = stage_reserved < (StagePtrWidth + 1)'(StageDepth);
   assign ram_empty = (ram_count_q == '0);
   assign direct = push && ram_empty && stage_room;
-
-  // Keep the RAM idle in reset, when the pointers are not yet known
-  assign ram_write = rst_ni && push && !direct;
-  assign ram_read = rst_ni && !ram_empty && stage_room;
+  assign ram_write = push && !direct;
+  assign ram_read = !ram_empty && stage_room;
 
   // Total occupancy
   always_ff @(posedge clk_i) begin

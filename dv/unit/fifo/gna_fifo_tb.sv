@@ -17,6 +17,16 @@ module gna_fifo_tb;
   initial clk = 1'b0;
   always #1 clk = !clk;
 
+  // Check assertions from the second clock edge. Before the first edge the
+  // registers are unknown, and the RAM wrapper's checker, which sees no reset,
+  // takes them for a bad access.
+  initial begin
+    $assertoff;
+    @(posedge clk);
+    @(negedge clk);
+    $asserton;
+  end
+
   // Flip-flop arrangement
   gna_fifo_tb_lane #(
       .Width(37),

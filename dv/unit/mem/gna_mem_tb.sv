@@ -185,6 +185,16 @@ module gna_mem_tb;
     forever #1 clk = ~clk;
   end
 
+  // Check assertions from the second clock edge. Before the first edge the
+  // registers are unknown, and the RAM wrapper's checker, which sees no reset,
+  // takes them for a bad access.
+  initial begin
+    $assertoff;
+    @(posedge clk);
+    @(negedge clk);
+    $asserton;
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle == WatchdogCycles) begin
