@@ -138,6 +138,10 @@ module gna_mem
   client_e wr_err_client;
   addr_t wr_err_addr;
   logic [$bits(err_code_e)+$bits(client_e)+AddrWidth-1:0] wr_err_entry;
+  logic wr_err_valid_q;
+  logic status_rsp_valid_q;
+  logic status_rsp_err_q;
+  logic [$bits(err_code_e)+$bits(client_e)+AddrWidth-1:0] wr_err_entry_q;
   logic [$bits(err_code_e)+$bits(client_e)+AddrWidth-1:0] held_err_entry;
   logic held_err_push;
   logic held_err_pop;
@@ -441,15 +445,48 @@ module gna_mem
       .idle_o       (wr_chan_idle)
   );
 
-  assign status_wr.rsp_valid = wr_rsp_valid[WR_STATUS];
-  assign status_wr.rsp_err = wr_rsp_err;
+  // Answer the status write together with its delayed error report below, so the
+  // command unit records the response code of a failed status write
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      status_rsp_valid_q <= 1'b0;
+    end else begin
+      status_rsp_valid_q <= wr_rsp_valid[WR_STATUS];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_rsp_valid[WR_STATUS]) begin
+      status_rsp_err_q <= wr_rsp_err;
+    end
+  end
+
+  assign status_wr.rsp_valid = status_rsp_valid_q;
+  assign status_wr.rsp_err = status_rsp_err_q;
   assign back_wr.rsp_valid = wr_rsp_valid[WR_BACK];
   assign back_wr.rsp_err = wr_rsp_err;
 
+  // Delay write errors by one cycle, so that a read error and a write error taken at
+  // the ports in one cycle reach the command unit together and the read error wins
+  assign wr_err_entry = {wr_err_code, wr_err_client, wr_err_addr};
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wr_err_valid_q <= 1'b0;
+    end else begin
+      wr_err_valid_q <= wr_err_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_err_valid) begin
+      wr_err_entry_q <= wr_err_entry;
+    end
+  end
+
   // Report errors. Write errors wait in a queue behind read errors, and one that
   // finds the queue full is dropped, which only loses a later error of the job.
-  assign wr_err_entry = {wr_err_code, wr_err_client, wr_err_addr};
-  assign held_err_push = wr_err_valid && (rd_err_valid || !held_err_empty) && !held_err_full;
+  assign held_err_push = wr_err_valid_q && (rd_err_valid || !held_err_empty) && !held_err_full;
   assign held_err_pop = !rd_err_valid && !held_err_empty;
 
   gna_fifo #(
@@ -460,7 +497,7 @@ module gna_mem
       .rst_ni (rst_ni),
       .flush_i(1'b0),
       .push_i (held_err_push),
-      .wdata_i(wr_err_entry),
+      .wdata_i(wr_err_entry_q),
       .full_o (held_err_full),
       .pop_i  (held_err_pop),
       .rdata_o(held_err_entry),
@@ -469,8 +506,8 @@ module gna_mem
   );
 
   always_comb begin
-    ctrl.mem_err_valid = rd_err_valid || wr_err_valid || !held_err_empty;
-    {ctrl.mem_err_code, ctrl.mem_err_client, ctrl.mem_err_addr} = wr_err_entry;
+    ctrl.mem_err_valid = rd_err_valid || wr_err_valid_q || !held_err_empty;
+    {ctrl.mem_err_code, ctrl.mem_err_client, ctrl.mem_err_addr} = wr_err_entry_q;
     if (rd_err_valid) begin
       ctrl.mem_err_code   = rd_err_code;
       ctrl.mem_err_client = rd_err_client;
@@ -482,6 +519,6 @@ module gna_mem
 
   // Report idle
   assign ctrl.mem_rd_idle = (&rd_queue_empty) && (id_outstanding == '0) && !rd_ctx_busy;
-  assign ctrl.mem_wr_idle = (&wr_buf_idle) && wr_chan_idle && held_err_empty;
+  assign ctrl.mem_wr_idle = (&wr_buf_idle) && wr_chan_idle && !wr_err_valid_q && held_err_empty;
 
 endmodule
