@@ -102,11 +102,12 @@ module gna_gather
   win_addr_t r1_ctx_addr;
   win_addr_t r1_fill_addr;
 
+  logic [NumCores-1:0] miss_next;
   logic [NumCores-1:0] miss_beat;
-  logic [NumCores-1:0] stage_pop;
-  logic [NumCores-1:0] stage_empty;
+  logic [NumCores-1:0] stage_valid;
+  logic stage_empty;
   staged_t [NumCores-1:0] stage_beat;
-  logic [NumCores-1:0][WindowBanks-1:0] stage_push;
+  logic [WindowBanks-1:0] stage_push;
   staged_t [WindowBanks-1:0] stage_entry;
   logic [NumCores-1:0][WindowBanks-1:0] stage_pop_bank;
   logic [NumCores-1:0][WindowBanks-1:0][StageCountWidth-1:0] reserved_q;
@@ -436,42 +437,45 @@ module gna_gather
       stage_entry[k].coef  = d_coef_q;
       stage_entry[k].data  = bank_data[k];
     end
-    for (int c = 0; c < NumCores; c++) begin
-      stage_push[c] = d_hit_banks_q & {WindowBanks{d_valid_q && d_core_q == CoreWidth'(c)}};
-    end
+  end
+  assign stage_push = d_hit_banks_q & {WindowBanks{d_valid_q}};
+
+  // Keep a core free of staged beats in the cycle its miss beat arrives, one cycle ahead
+  for (genvar c = 0; c < NumCores; c++) begin : g_miss
+    assign miss_next[c] = mem_rd.rsp_valid && rsp_tag.core == CoreWidth'(c);
+    assign miss_beat[c] = r1_valid_q && r1_core_q == CoreWidth'(c);
   end
 
+  gna_gather_stage #(
+      .Depth(StageDepth)
+  ) u_stage (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (stop),
+      .push_i     (stage_push),
+      .push_core_i(d_core_q),
+      .push_beat_i(stage_entry),
+      .hold_i     (miss_next),
+      .pop_o      (stage_pop_bank),
+      .valid_o    (stage_valid),
+      .beat_o     (stage_beat),
+      .empty_o    (stage_empty)
+  );
+
   for (genvar c = 0; c < NumCores; c++) begin : g_core
-    assign miss_beat[c] = r1_valid_q && r1_core_q == CoreWidth'(c);
-
-    gna_gather_stage #(
-        .Depth(StageDepth)
-    ) u_stage (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (stop),
-        .push_i     (stage_push[c]),
-        .push_beat_i(stage_entry),
-        .pop_bank_o (stage_pop_bank[c]),
-        .hold_i     (miss_beat[c]),
-        .pop_o      (stage_pop[c]),
-        .pop_beat_o (stage_beat[c]),
-        .empty_o    (stage_empty[c])
-    );
-
     // Give the core its miss beat first, else a staged hit
     always_ff @(posedge clk_i) begin
       if (!rst_ni || stop) begin
         out_valid_q[c] <= 1'b0;
       end else begin
-        out_valid_q[c] <= miss_beat[c] || stage_pop[c];
+        out_valid_q[c] <= miss_beat[c] || stage_valid[c];
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (miss_beat[c]) begin
         out_beat_q[c] <= '{slot: r1_slot_q, block: r1_block, coef: r1_coef_q, data: r1_data_q};
-      end else if (stage_pop[c]) begin
+      end else if (stage_valid[c]) begin
         out_beat_q[c] <= stage_beat[c];
       end
     end
@@ -485,7 +489,7 @@ module gna_gather
 
   // Report idle only with nothing held or in flight
   assign ctrl.gather_idle = !(a_valid_q || b_valid_q || c_valid_q || d_valid_q || e_valid_q)
-      && !r1_valid_q && miss_idle && ctx_busy_count == '0 && (&stage_empty) && fills_empty
+      && !r1_valid_q && miss_idle && ctx_busy_count == '0 && stage_empty && fills_empty
       && out_valid_q == '0;
 
 endmodule

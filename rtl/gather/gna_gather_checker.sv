@@ -3,7 +3,10 @@
 module gna_gather_checker
   import gna_pkg::*;
   import gna_gather_pkg::*;
-(
+#(
+    parameter int unsigned StageDepth = 8,
+    localparam int unsigned StageCountWidth = $clog2(StageDepth + 1)
+) (
     input logic                     clk_i,
     input logic                     rst_ni,
     input logic                     stop,
@@ -37,7 +40,14 @@ module gna_gather_checker
     input logic [NumCores-1:0][AccSlotWidth-1:0] beat_slot,
     input logic [NumCores-1:0][             1:0] beat_block,
     input logic [NumCores-1:0]                   miss_beat,
-    input logic [NumCores-1:0]                   stage_pop,
+    input logic [NumCores-1:0]                   stage_valid,
+
+    // Staging
+    input logic [WindowBanks-1:0]                                       stage_push,
+    input logic [  CoreWidth-1:0]                                       stage_push_core,
+    input logic [   NumCores-1:0]                                       stage_hold,
+    input logic [   NumCores-1:0][WindowBanks-1:0]                      stage_grant,
+    input logic [   NumCores-1:0][WindowBanks-1:0][StageCountWidth-1:0] stage_count,
 
     // Decision stage
     input logic                        c_valid_q,
@@ -101,8 +111,43 @@ module gna_gather_checker
   // A core gets at most one beat per cycle
   for (genvar c = 0; c < NumCores; c++) begin : g_core
     one_beat_per_core :
-    assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) !(miss_beat[c] && stage_pop[c]))
+    assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) !(miss_beat[c] && stage_valid[c]))
     else $error("gna_gather: core %0d offered a miss beat and a staged beat", c);
+  end
+
+  // Each staging RAM serves one core per cycle, and each core reads one bank
+  for (genvar k = 0; k < WindowBanks; k++) begin : g_stage_bank
+    logic [NumCores-1:0] readers;
+    for (genvar c = 0; c < NumCores; c++) begin : g_core
+      assign readers[c] = stage_grant[c][k];
+    end
+
+    stage_one_core_per_bank :
+    assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) $onehot0(readers))
+    else $error("gna_gather: staging bank %0d read for two cores", k);
+  end
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_stage_core
+    stage_one_bank_per_core :
+    assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) $onehot0(stage_grant[c]))
+    else $error("gna_gather: core %0d read from two staging banks", c);
+
+    stage_no_read_before_miss :
+    assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) stage_hold[c] |-> stage_grant[c] == '0)
+    else $error("gna_gather: core %0d staged read in the cycle before its miss beat", c);
+
+    for (genvar k = 0; k < WindowBanks; k++) begin : g_bank
+      stage_read_nonempty :
+      assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
+        stage_grant[c][k] |-> stage_count[c][k] != '0)
+      else $error("gna_gather: core %0d read the empty staging queue of bank %0d", c, k);
+
+      stage_no_overflow :
+      assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || stop)
+        stage_push[k] && stage_push_core == CoreWidth'(c) && !stage_grant[c][k]
+            |-> stage_count[c][k] < StageCountWidth'(StageDepth))
+      else $error("gna_gather: core %0d staging queue of bank %0d overflows", c, k);
+    end
   end
 
   context_free_on_alloc :
@@ -238,48 +283,55 @@ module gna_gather_checker
 
 endmodule
 
-bind gna_gather gna_gather_checker u_gather_checker (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .stop          (ctrl.stop),
-    .gather_idle   (ctrl.gather_idle),
-    .slot_log2_q   (slot_log2_q),
-    .greq_valid    (greq.valid),
-    .greq_ready    (greq.ready),
-    .greq_core     (greq.core),
-    .greq_slot     (greq.slot),
-    .greq_source   (greq.source),
-    .greq_segment  (greq.segment),
-    .greq_mask     (greq.mask),
-    .greq_coef     (greq.coef),
-    .req_valid     (mem_rd.req_valid),
-    .req_ready     (mem_rd.req_ready),
-    .req_addr      (mem_rd.req_addr),
-    .req_beats_m1  (mem_rd.req_beats_m1),
-    .req_tag       (mem_rd.req_tag),
-    .rsp_valid     (mem_rd.rsp_valid),
-    .rsp_beat      (mem_rd.rsp_beat),
-    .rsp_spare     (rsp_tag.spare),
-    .beat_valid    (beat.valid),
-    .beat_slot     (beat.slot),
-    .beat_block    (beat.block),
-    .miss_beat     (miss_beat),
-    .stage_pop     (stage_pop),
-    .c_valid_q     (c_valid_q),
-    .c_source      (c_q.source),
-    .c_index       (c_q.index),
-    .c_line        (c_q.addr[WinAddrWidth-1:BankWidth]),
-    .retag         (retag),
-    .alloc         (alloc),
-    .free_ctx      (free_ctx),
-    .ctx_busy_count(ctx_busy_count),
-    .ctx_pick_busy (u_ctx.busy_q[free_ctx]),
-    .hit_banks     (hit_banks),
-    .fill_offer    (r1_valid_q && r1_live && !r1_err_q),
-    .fill_ctx      (r1_ctx_q),
-    .fill_bank     (r1_fill_addr[BankWidth-1:0]),
-    .fill_drop     (fill_drop),
-    .fill_pop      (fill_pop),
-    .fill_write    (fill_write),
-    .fill_line     (fill_line)
+bind gna_gather gna_gather_checker #(
+    .StageDepth(StageDepth)
+) u_gather_checker (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .stop           (ctrl.stop),
+    .gather_idle    (ctrl.gather_idle),
+    .slot_log2_q    (slot_log2_q),
+    .greq_valid     (greq.valid),
+    .greq_ready     (greq.ready),
+    .greq_core      (greq.core),
+    .greq_slot      (greq.slot),
+    .greq_source    (greq.source),
+    .greq_segment   (greq.segment),
+    .greq_mask      (greq.mask),
+    .greq_coef      (greq.coef),
+    .req_valid      (mem_rd.req_valid),
+    .req_ready      (mem_rd.req_ready),
+    .req_addr       (mem_rd.req_addr),
+    .req_beats_m1   (mem_rd.req_beats_m1),
+    .req_tag        (mem_rd.req_tag),
+    .rsp_valid      (mem_rd.rsp_valid),
+    .rsp_beat       (mem_rd.rsp_beat),
+    .rsp_spare      (rsp_tag.spare),
+    .beat_valid     (beat.valid),
+    .beat_slot      (beat.slot),
+    .beat_block     (beat.block),
+    .miss_beat      (miss_beat),
+    .stage_valid    (stage_valid),
+    .stage_push     (stage_push),
+    .stage_push_core(d_core_q),
+    .stage_hold     (miss_next),
+    .stage_grant    (stage_pop_bank),
+    .stage_count    (u_stage.count_q),
+    .c_valid_q      (c_valid_q),
+    .c_source       (c_q.source),
+    .c_index        (c_q.index),
+    .c_line         (c_q.addr[WinAddrWidth-1:BankWidth]),
+    .retag          (retag),
+    .alloc          (alloc),
+    .free_ctx       (free_ctx),
+    .ctx_busy_count (ctx_busy_count),
+    .ctx_pick_busy  (u_ctx.busy_q[free_ctx]),
+    .hit_banks      (hit_banks),
+    .fill_offer     (r1_valid_q && r1_live && !r1_err_q),
+    .fill_ctx       (r1_ctx_q),
+    .fill_bank      (r1_fill_addr[BankWidth-1:0]),
+    .fill_drop      (fill_drop),
+    .fill_pop       (fill_pop),
+    .fill_write     (fill_write),
+    .fill_line      (fill_line)
 );
