@@ -107,9 +107,8 @@ module gna_gather
   logic [NumCores-1:0] stage_valid;
   logic stage_empty;
   staged_t [NumCores-1:0] stage_beat;
-  logic [WindowBanks-1:0] stage_push;
   staged_t [WindowBanks-1:0] stage_entry;
-  logic [NumCores-1:0][WindowBanks-1:0] stage_pop_bank;
+  logic [NumCores-1:0][WindowBanks-1:0] stage_popped;
   logic [NumCores-1:0][WindowBanks-1:0][StageCountWidth-1:0] reserved_q;
   logic [NumCores-1:0][WindowBanks-1:0] stage_room;
   logic [NumCores-1:0] out_valid_q;
@@ -172,7 +171,7 @@ module gna_gather
 
   // Reserve staging room for every requested block and a miss entry and context. Ready looks at
   // the offered core and blocks, which the sender holds while valid. A reservation ends when its
-  // beat leaves the staging queue, or in C when the block misses.
+  // beat leaves staging for the core, or in C when the block misses.
   always_ff @(posedge clk_i) begin
     if (!rst_ni || stop) begin
       reserved_q <= '0;
@@ -183,7 +182,7 @@ module gna_gather
           logic drain;
           logic release_miss;
           take = accept && greq.core == CoreWidth'(c) && request.banks[k];
-          drain = stage_pop_bank[c][k];
+          drain = stage_popped[c][k];
           release_miss = c_valid_q && c_q.core == CoreWidth'(c) && c_q.banks[k] && !hit_banks[k];
           reserved_q[c][k] <= reserved_q[c][k] + StageCountWidth'(take)
               - StageCountWidth'(drain) - StageCountWidth'(release_miss);
@@ -438,7 +437,6 @@ module gna_gather
       stage_entry[k].data  = bank_data[k];
     end
   end
-  assign stage_push = d_hit_banks_q & {WindowBanks{d_valid_q}};
 
   // Keep a core free of staged beats in the cycle its miss beat arrives, one cycle ahead
   for (genvar c = 0; c < NumCores; c++) begin : g_miss
@@ -452,11 +450,11 @@ module gna_gather
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (stop),
-      .push_i     (stage_push),
-      .push_core_i(d_core_q),
+      .next_push_i(hit_banks & {WindowBanks{c_valid_q}}),
+      .next_core_i(c_q.core),
       .push_beat_i(stage_entry),
       .hold_i     (miss_next),
-      .pop_o      (stage_pop_bank),
+      .popped_o   (stage_popped),
       .valid_o    (stage_valid),
       .beat_o     (stage_beat),
       .empty_o    (stage_empty)

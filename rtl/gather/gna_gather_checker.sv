@@ -43,17 +43,21 @@ module gna_gather_checker
     input logic [NumCores-1:0]                   stage_valid,
 
     // Staging
-    input logic [WindowBanks-1:0]                                       stage_push,
-    input logic [  CoreWidth-1:0]                                       stage_push_core,
+    input logic                                                         d_valid_q,
+    input logic [  CoreWidth-1:0]                                       d_core,
+    input logic [WindowBanks-1:0]                                       d_hit_banks,
+    input logic [   NumCores-1:0][WindowBanks-1:0]                      stage_push,
     input logic [   NumCores-1:0]                                       stage_hold,
     input logic [   NumCores-1:0][WindowBanks-1:0]                      stage_grant,
     input logic [   NumCores-1:0][WindowBanks-1:0][StageCountWidth-1:0] stage_count,
+    input logic [   NumCores-1:0][WindowBanks-1:0]                      stage_filled,
 
     // Decision stage
     input logic                        c_valid_q,
     input logic      [SourceWidth-1:0] c_source,
     input win_addr_t                   c_index,
     input line_t                       c_line,
+    input logic                        match,
     input logic                        retag,
     input logic                        alloc,
     input ctx_t                        free_ctx,
@@ -127,6 +131,10 @@ module gna_gather_checker
     else $error("gna_gather: staging bank %0d read for two cores", k);
   end
 
+  stage_one_hold :
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) $onehot0(stage_hold))
+  else $error("gna_gather: staging held for two miss beats in one cycle");
+
   for (genvar c = 0; c < NumCores; c++) begin : g_stage_core
     stage_one_bank_per_core :
     assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) $onehot0(stage_grant[c]))
@@ -136,7 +144,17 @@ module gna_gather_checker
     assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) stage_hold[c] |-> stage_grant[c] == '0)
     else $error("gna_gather: core %0d staged read in the cycle before its miss beat", c);
 
+    stage_push_from_lookup :
+    assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
+      stage_push[c] == (d_hit_banks & {WindowBanks{d_valid_q && d_core == CoreWidth'(c)}}))
+    else $error("gna_gather: core %0d staging writes differ from the hits of the lookup", c);
+
     for (genvar k = 0; k < WindowBanks; k++) begin : g_bank
+      stage_filled_flag :
+      assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
+        stage_filled[c][k] == (stage_count[c][k] != '0))
+      else $error("gna_gather: core %0d staging queue of bank %0d has a wrong fill flag", c, k);
+
       stage_read_nonempty :
       assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
         stage_grant[c][k] |-> stage_count[c][k] != '0)
@@ -144,7 +162,7 @@ module gna_gather_checker
 
       stage_no_overflow :
       assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || stop)
-        stage_push[k] && stage_push_core == CoreWidth'(c) && !stage_grant[c][k]
+        stage_push[c][k] && !stage_grant[c][k]
             |-> stage_count[c][k] < StageCountWidth'(StageDepth))
       else $error("gna_gather: core %0d staging queue of bank %0d overflows", c, k);
     end
@@ -221,6 +239,19 @@ module gna_gather_checker
         fill_source_q[k].delete();
       end
     end else begin
+      // Match a slot exactly when its last retag, however recent, carried the source's tag
+      if (c_valid_q) begin
+        tag_match_shadow :
+        assert (match == (slot_known_q[c_index] && slot_tag_q[c_index] == c_source[SourceWidth-1:TagLow]))
+        else
+          $error(
+              "gna_gather: lookup of source %0d in slot %0d gives match %0d",
+              c_source,
+              c_index,
+              match
+          );
+      end
+
       // Hits read blocks of their own source
       if (c_valid_q) begin
         for (int k = 0; k < WindowBanks; k++) begin
@@ -286,52 +317,56 @@ endmodule
 bind gna_gather gna_gather_checker #(
     .StageDepth(StageDepth)
 ) u_gather_checker (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .stop           (ctrl.stop),
-    .gather_idle    (ctrl.gather_idle),
-    .slot_log2_q    (slot_log2_q),
-    .greq_valid     (greq.valid),
-    .greq_ready     (greq.ready),
-    .greq_core      (greq.core),
-    .greq_slot      (greq.slot),
-    .greq_source    (greq.source),
-    .greq_segment   (greq.segment),
-    .greq_mask      (greq.mask),
-    .greq_coef      (greq.coef),
-    .req_valid      (mem_rd.req_valid),
-    .req_ready      (mem_rd.req_ready),
-    .req_addr       (mem_rd.req_addr),
-    .req_beats_m1   (mem_rd.req_beats_m1),
-    .req_tag        (mem_rd.req_tag),
-    .rsp_valid      (mem_rd.rsp_valid),
-    .rsp_beat       (mem_rd.rsp_beat),
-    .rsp_spare      (rsp_tag.spare),
-    .beat_valid     (beat.valid),
-    .beat_slot      (beat.slot),
-    .beat_block     (beat.block),
-    .miss_beat      (miss_beat),
-    .stage_valid    (stage_valid),
-    .stage_push     (stage_push),
-    .stage_push_core(d_core_q),
-    .stage_hold     (miss_next),
-    .stage_grant    (stage_pop_bank),
-    .stage_count    (u_stage.count_q),
-    .c_valid_q      (c_valid_q),
-    .c_source       (c_q.source),
-    .c_index        (c_q.index),
-    .c_line         (c_q.addr[WinAddrWidth-1:BankWidth]),
-    .retag          (retag),
-    .alloc          (alloc),
-    .free_ctx       (free_ctx),
-    .ctx_busy_count (ctx_busy_count),
-    .ctx_pick_busy  (u_ctx.busy_q[free_ctx]),
-    .hit_banks      (hit_banks),
-    .fill_offer     (r1_valid_q && r1_live && !r1_err_q),
-    .fill_ctx       (r1_ctx_q),
-    .fill_bank      (r1_fill_addr[BankWidth-1:0]),
-    .fill_drop      (fill_drop),
-    .fill_pop       (fill_pop),
-    .fill_write     (fill_write),
-    .fill_line      (fill_line)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .stop          (ctrl.stop),
+    .gather_idle   (ctrl.gather_idle),
+    .slot_log2_q   (slot_log2_q),
+    .greq_valid    (greq.valid),
+    .greq_ready    (greq.ready),
+    .greq_core     (greq.core),
+    .greq_slot     (greq.slot),
+    .greq_source   (greq.source),
+    .greq_segment  (greq.segment),
+    .greq_mask     (greq.mask),
+    .greq_coef     (greq.coef),
+    .req_valid     (mem_rd.req_valid),
+    .req_ready     (mem_rd.req_ready),
+    .req_addr      (mem_rd.req_addr),
+    .req_beats_m1  (mem_rd.req_beats_m1),
+    .req_tag       (mem_rd.req_tag),
+    .rsp_valid     (mem_rd.rsp_valid),
+    .rsp_beat      (mem_rd.rsp_beat),
+    .rsp_spare     (rsp_tag.spare),
+    .beat_valid    (beat.valid),
+    .beat_slot     (beat.slot),
+    .beat_block    (beat.block),
+    .miss_beat     (miss_beat),
+    .stage_valid   (stage_valid),
+    .d_valid_q     (d_valid_q),
+    .d_core        (d_core_q),
+    .d_hit_banks   (d_hit_banks_q),
+    .stage_push    (u_stage.push_q),
+    .stage_hold    (miss_next),
+    .stage_grant   (u_stage.pop),
+    .stage_count   (u_stage.count_q),
+    .stage_filled  (u_stage.filled_q),
+    .c_valid_q     (c_valid_q),
+    .c_source      (c_q.source),
+    .c_index       (c_q.index),
+    .c_line        (c_q.addr[WinAddrWidth-1:BankWidth]),
+    .match         (match),
+    .retag         (retag),
+    .alloc         (alloc),
+    .free_ctx      (free_ctx),
+    .ctx_busy_count(ctx_busy_count),
+    .ctx_pick_busy (u_ctx.busy_q[free_ctx]),
+    .hit_banks     (hit_banks),
+    .fill_offer    (r1_valid_q && r1_live && !r1_err_q),
+    .fill_ctx      (r1_ctx_q),
+    .fill_bank     (r1_fill_addr[BankWidth-1:0]),
+    .fill_drop     (fill_drop),
+    .fill_pop      (fill_pop),
+    .fill_write    (fill_write),
+    .fill_line     (fill_line)
 );

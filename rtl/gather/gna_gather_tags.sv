@@ -61,10 +61,12 @@ module gna_gather_tags
 
   // Store one tag per slot. A lookup that meets a retag of its slot takes the
   // retagged tag from the forward below, so the RAM's read data is not used then.
+  // The compare uses the read data only in the cycle after the read.
   gna_ram_1r1w #(
-      .Depth(WindowBlocks),
-      .Width(TagWidth),
-      .SameWordRead(1'b1)
+      .Depth       (WindowBlocks),
+      .Width       (TagWidth),
+      .SameWordRead(1'b1),
+      .HoldRead    (1'b0)
   ) u_tag_ram (
       .clk_i  (clk_i),
       .we_i   (retag_i),
