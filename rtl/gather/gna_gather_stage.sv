@@ -18,13 +18,13 @@ module gna_gather_stage
     input staged_t [WindowBanks-1:0] push_beat_i,
 
     // Read one beat per core unless a miss beat takes the core in the next cycle, one core at most
-    input  logic [NumCores-1:0]                  hold_i,
-    output logic [NumCores-1:0][WindowBanks-1:0] popped_o,
+    input logic [NumCores-1:0] hold_i,
 
-    // Beats read in the cycle before
-    output logic    [NumCores-1:0] valid_o,
-    output staged_t [NumCores-1:0] beat_o,
-    output logic                   empty_o
+    // Beats read in the cycle before, with their queues
+    output logic    [NumCores-1:0][WindowBanks-1:0] popped_o,
+    output logic    [NumCores-1:0]                  valid_o,
+    output staged_t [NumCores-1:0]                  beat_o,
+    output logic                                    empty_o
 );
 
   localparam int unsigned RamAddrWidth = CoreWidth + PtrWidth;
