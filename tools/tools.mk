@@ -17,6 +17,9 @@ SIM_CMD_PREFIX = $(SIM_TOOL) sim -f $(abspath $(BUILD)/tb.f) --top gna_tb --cach
 # Random start state for the design under test
 SIM_RANDOM_STATE = --two-state=random:$(SEED) --two-state-module gna_top
 
+# Random start state of one module of a unit bench: $(call sim_random_state,SEED,MODULE)
+sim_random_state = --two-state=random:$(1) --two-state-module $(2)
+
 # Synthesis lint: no latches, loops, undriven or multiply driven nets
 ELAB_CMD = $(SYNTH_TOOL) lint --top gna_top --rules chip --no-latches --blackbox gna_clock_gate -f rtl/gna.f
 
