@@ -59,10 +59,28 @@ datasets: $(BUILD)/tb.f
 mutants: | $(BUILD)
 	SIM_CMD_FILELIST="$(SIM_CMD_FILELIST)" $(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants
 
-# Unit testbenches of the memory interface and the FIFO
+# Unit testbenches of the memory interface, the FIFO and the SIMD core, the
+# core both from reset alone and from a random start state
+UNIT_SEEDS ?= 1 2 3
+
 unit:
-	$(call sim_run,dv/unit/mem/mem.f,gna_mem_tb,$(SEED))
-	$(call sim_run,dv/unit/fifo/fifo.f,gna_fifo_tb,$(SEED))
+	@status=0; \
+	echo "unit: gna_mem_tb seed $(SEED)"; \
+	$(call sim_run,dv/unit/mem/mem.f,gna_mem_tb,$(SEED)) || { echo "unit: gna_mem_tb failed"; status=1; }; \
+	echo "unit: gna_fifo_tb seed $(SEED)"; \
+	$(call sim_run,dv/unit/fifo/fifo.f,gna_fifo_tb,$(SEED)) || { echo "unit: gna_fifo_tb failed"; status=1; }; \
+	for seed in $(UNIT_SEEDS); do \
+	  for start in reset random; do \
+	    log=$(BUILD)/unit-simd-$$start-$$seed.log; \
+	    state=; if [ $$start = random ]; then state="$(call sim_random_state,$$seed,gna_simd_core)"; fi; \
+	    echo "unit: gna_simd_core_tb seed $$seed from $$start, log in $$log"; \
+	    $(call sim_run,dv/unit/simd/simd.f,gna_simd_core_tb,$$seed) $$state > $$log 2>&1; result=$$?; \
+	    grep -E '^(PASS|FAIL|ERROR)' $$log; \
+	    if [ $$result -ne 0 ] || ! grep -q '^PASS gna_simd_core_tb' $$log; then \
+	      echo "unit: gna_simd_core_tb seed $$seed from $$start failed"; status=1; fi; \
+	  done; \
+	done; \
+	exit $$status
 
 # Proofs at small sizes
 formal:
