@@ -141,6 +141,7 @@ module gna_simd_core_tb;
   int unsigned held_slot;
   int unsigned held_block;
   lanes_t held_data;
+  int unsigned ack_wait;
   int unsigned ack_left;
   bit ack_state;
   int last_slot;
@@ -237,15 +238,15 @@ module gna_simd_core_tb;
   function automatic drain_item capture();
     drain_item item;
     item = new();
-    item.slot = drain_slot;
-    item.block = drain_block;
+    item.slot = 32'(drain_slot);
+    item.block = 32'(drain_block);
     item.last = drain_last;
     item.data = drain_data;
     item.contrib = drain_contrib;
     item.zero = drain_zero;
     item.groups = drain_groups;
-    item.blocks = drain_blocks;
-    item.segment = drain_segment;
+    item.blocks = 32'(drain_blocks);
+    item.segment = 32'(drain_segment);
     item.degree = drain_degree;
     item.split = drain_split;
     item.split_slot = drain_split_slot;
@@ -282,10 +283,12 @@ module gna_simd_core_tb;
                    ));
       end
       hold_pending = !drain_ack;
+      ack_wait = drain_ack ? 0 : ack_wait + 1;
+      if (ack_wait == 16) model.hit("drain held 16 cycles without an ack");
       held_fields = drain_fields();
       held_data = valid_data();
-      held_slot = drain_slot;
-      held_block = drain_block;
+      held_slot = 32'(drain_slot);
+      held_block = 32'(drain_block);
       if (drain_ack) model.drained(capture(), $urandom_range(release_max, 1));
     end else if (hold_pending) begin
       model.fail($sformatf(
@@ -297,14 +300,14 @@ module gna_simd_core_tb;
     // Free reports
     if (free_valid) begin
       if ($isunknown(free_slot)) model.fail("unknown free slot");
-      else model.freed(free_slot);
+      else model.freed(32'(free_slot));
     end
     model.check_timeouts();
 
     // Lane count
     if (lanes_on) begin
       if ($isunknown(lanes)) model.fail("unknown lanes_o");
-      else model.lanes_seen += lanes;
+      else model.lanes_seen += 64'(lanes);
     end
 
     // Idle only without work
@@ -317,6 +320,7 @@ module gna_simd_core_tb;
 
     // Flush drops every slot
     if (flush) begin
+      if (!model.all_free()) model.hit("flush with slots in use");
       model.clear();
       hold_pending = 1'b0;
       lanes_on = 1'b0;
@@ -457,7 +461,7 @@ module gna_simd_core_tb;
       $display("FAIL gna_simd_core_tb: watchdog");
       $fatal(1);
     end
-    if ((cycle - test_start) % ProgressCycles == 0) begin
+    if ((cycle - test_start) % longint'(ProgressCycles) == 0) begin
       $display("[%0d] %s: %s", cycle, model.test, model.summary());
     end
     monitor();
@@ -874,6 +878,32 @@ module gna_simd_core_tb;
     flush_test(AGG_SUM);
     flush_test(AGG_MAX);
     for (int round = 0; round < 3; round++) long_test(round);
+
+    // Corner cases that a full run must reach
+    model.test = "corners";
+    if (only_test == "") begin
+      automatic string corners[$] = '{
+          "same block 1 cycles apart",
+          "same block 2 cycles apart",
+          "same block 3 cycles apart",
+          "same block 4 cycles apart",
+          "other slot in the cycle before",
+          "other block of the slot in the cycle before",
+          "first beat 3 cycles after the open",
+          "slot opened right after its free report",
+          "unit opened without beats",
+          "beat in the cycle of a drain handshake",
+          "block without beats drained",
+          "zero block drained",
+          "split slot done in the cycle of a release",
+          "drain held 16 cycles without an ack",
+          "flush with slots in use"
+      };
+      foreach (corners[c]) begin
+        $display("corner: %0d x %s", model.hit_count(corners[c]), corners[c]);
+        if (model.hit_count(corners[c]) == 0) model.fail($sformatf("never reached: %s", corners[c]));
+      end
+    end
 
     if (tests_run == 0) begin
       $display("FAIL gna_simd_core_tb: no test ran");

@@ -12,6 +12,7 @@ package gna_simd_core_tb_pkg;
 
   // Cycles a slot may wait for its free report or for its drain to start
   localparam int unsigned FreeTimeout = 64;
+  localparam int unsigned DrainTimeout = 5000;
   localparam int unsigned DrainStarts = 2 * AccSlots;
 
   typedef enum int {
@@ -128,8 +129,17 @@ package gna_simd_core_tb_pkg;
     longint unsigned units_opened;
     longint unsigned units_done;
     longint unsigned frees;
-    longint unsigned max_terms;
+    int unsigned max_terms;
     longint unsigned contrib_blocks;
+
+    // Corner cases reached, over the whole run
+    longint unsigned hits[string];
+    longint last_beat[Slots][Blocks];
+    longint freed_at[Slots];
+    longint last_beat_at;
+    int last_beat_slot;
+    int unsigned last_beat_block;
+    longint last_release_at;
 
     function new();
       op = AGG_SUM;
@@ -138,7 +148,21 @@ package gna_simd_core_tb_pkg;
       test = "start";
       errors = 0;
       total_errors = 0;
+      foreach (freed_at[s]) freed_at[s] = -100;
+      last_beat_at = -100;
+      last_beat_slot = -1;
+      last_beat_block = 0;
+      last_release_at = -100;
       clear();
+    endfunction
+
+    function automatic void hit(string name);
+      if (hits.exists(name)) hits[name]++;
+      else hits[name] = 1;
+    endfunction
+
+    function automatic longint unsigned hit_count(string name);
+      return hits.exists(name) ? hits[name] : 0;
     endfunction
 
     function automatic void fail(string message);
@@ -220,6 +244,9 @@ package gna_simd_core_tb_pkg;
         $fatal(1, "bench opened busy slot %0d", unit.slot);
       end
       unit.opened_at = at;
+      if (at == freed_at[unit.slot] + 1) hit("slot opened right after its free report");
+      if (unit.beats == 0) hit("unit opened without beats");
+      for (int b = 0; b < Blocks; b++) last_beat[unit.slot][b] = -100;
       unit.state = (unit.beats == 0) ? SLOT_DONE : SLOT_OPEN;
       unit.done_at = at;
       units[unit.slot] = unit;
@@ -235,6 +262,18 @@ package gna_simd_core_tb_pkg;
       if (!can_beat(slot, at) || block >= unit.blocks) begin
         $fatal(1, "bench sent an illegal beat to slot %0d block %0d", slot, block);
       end
+      if (unit.sent == 0 && at == unit.opened_at + 3) hit("first beat 3 cycles after the open");
+      if (at - last_beat[slot][block] <= 4) begin
+        hit($sformatf("same block %0d cycles apart", at - last_beat[slot][block]));
+      end
+      if (last_beat_at == at - 1 && last_beat_slot != int'(slot)) hit("other slot in the cycle before");
+      if (last_beat_at == at - 1 && last_beat_slot == int'(slot) && last_beat_block != block) begin
+        hit("other block of the slot in the cycle before");
+      end
+      last_beat[slot][block] = at;
+      last_beat_at = at;
+      last_beat_slot = slot;
+      last_beat_block = block;
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
         longint term;
         term = longint'($signed(data[8*lane+:8])) * longint'(coef);
@@ -369,16 +408,20 @@ package gna_simd_core_tb_pkg;
         end
       end
       blocks_drained++;
+      if (last_beat_at == cycle) hit("beat in the cycle of a drain handshake");
+      if (!item.contrib) hit("block without beats drained");
+      if (item.zero) hit("zero block drained");
       unit.next_block = item.block + 1;
       if (item.last || unit.next_block >= unit.blocks) begin
         draining = -1;
         units_done++;
         if (unit.split) begin
+          if (last_release_at == cycle) hit("split slot done in the cycle of a release");
           unit.state = SLOT_FREEING;
           unit.freed_from = cycle;
         end else begin
           unit.state = SLOT_RELEASE;
-          unit.release_at = cycle + release_delay;
+          unit.release_at = cycle + longint'(release_delay);
         end
       end
     endfunction
@@ -399,6 +442,7 @@ package gna_simd_core_tb_pkg;
         return;
       end
       frees++;
+      freed_at[slot] = cycle;
       units[slot] = new(slot);
     endfunction
 
@@ -406,12 +450,21 @@ package gna_simd_core_tb_pkg;
     function automatic void released(int unsigned slot, longint at);
       units[slot].state = SLOT_FREEING;
       units[slot].freed_from = at;
+      last_release_at = at;
     endfunction
 
-    // Slots overdue for a free report
+    // Slots overdue for a free report or a drain
     function automatic void check_timeouts();
       foreach (units[s]) begin
-        if (units[s].state == SLOT_FREEING && cycle == units[s].freed_from + FreeTimeout) begin
+        if (units[s].state == SLOT_DONE && cycle == units[s].done_at + longint'(DrainTimeout)) begin
+          fail($sformatf(
+               "%s got its last beat in cycle %0d and has not drained for %0d cycles",
+               units[s].describe(),
+               units[s].done_at,
+               DrainTimeout
+               ));
+        end
+        if (units[s].state == SLOT_FREEING && cycle == units[s].freed_from + longint'(FreeTimeout)) begin
           fail($sformatf("no free report of slot %0d within %0d cycles", s, FreeTimeout));
         end
       end
