@@ -174,8 +174,8 @@ module gna_simd_core_tb;
     return data;
   endfunction
 
-  function automatic simd_unit make_unit(int unsigned slot, int unsigned beats, int unsigned segment,
-                                         logic [3:0] zero, bit split);
+  function automatic simd_unit make_unit(int unsigned slot, int unsigned beats,
+                                         int unsigned segment, logic [3:0] zero, bit split);
     simd_unit unit;
     unit = new(slot);
     unit.beats = beats;
@@ -286,14 +286,13 @@ module gna_simd_core_tb;
       ack_wait = drain_ack ? 0 : ack_wait + 1;
       if (ack_wait == 16) model.hit("drain held 16 cycles without an ack");
       held_fields = drain_fields();
-      held_data = valid_data();
-      held_slot = 32'(drain_slot);
-      held_block = 32'(drain_block);
+      held_data   = valid_data();
+      held_slot   = 32'(drain_slot);
+      held_block  = 32'(drain_block);
       if (drain_ack) model.drained(capture(), $urandom_range(release_max, 1));
     end else if (hold_pending) begin
       model.fail($sformatf(
-                 "drain_valid dropped without an ack (slot %0d block %0d)", held_slot, held_block
-                 ));
+                 "drain_valid dropped without an ack (slot %0d block %0d)", held_slot, held_block));
       hold_pending = 1'b0;
     end
 
@@ -343,10 +342,10 @@ module gna_simd_core_tb;
     coef = random_coef();
     data = random_data();
     beat_valid <= 1'b1;
-    beat_slot <= AccSlotWidth'(slot);
+    beat_slot  <= AccSlotWidth'(slot);
     beat_block <= 2'(block);
-    beat_coef <= coef;
-    beat_data <= data;
+    beat_coef  <= coef;
+    beat_data  <= data;
     model.beat(slot, block, coef, data, at);
     last_slot  = slot;
     last_block = block;
@@ -385,10 +384,12 @@ module gna_simd_core_tb;
       if (ready_slots.size() == 0) return;
       slot = ready_slots[$urandom_range(ready_slots.size()-1)];
       if (last_slot >= 0 && model.can_beat(last_slot, at) && chance(stick_pct)) slot = last_slot;
-      model.units[slot].targets(targets);
+      model.slot_units[slot].targets(targets);
       block = targets[$urandom_range(targets.size()-1)];
-      if (int'(slot) == last_slot && !model.units[slot].zero[last_block]
-          && last_block < model.units[slot].blocks && chance(stick_pct)) begin
+      if (int'(slot) == last_slot && !model.slot_units[slot].zero[last_block]
+          && last_block < model.slot_units[slot].blocks && chance(
+              stick_pct
+          )) begin
         block = last_block;
       end
       send_beat(slot, block, at);
@@ -397,7 +398,7 @@ module gna_simd_core_tb;
 
   // Inputs of the next cycle
   task automatic drive();
-    longint at;
+    longint   at;
     stim_item item;
     at = cycle + 1;
     flush <= 1'b0;
@@ -430,9 +431,9 @@ module gna_simd_core_tb;
 
     // Release one finished slot that is due
     for (int s = 0; s < Slots; s++) begin
-      if (model.units[s].state == SLOT_RELEASE && model.units[s].release_at <= at) begin
+      if (model.slot_units[s].state == SLOT_RELEASE && model.slot_units[s].release_at <= at) begin
         release_valid <= 1'b1;
-        release_slot <= AccSlotWidth'(s);
+        release_slot  <= AccSlotWidth'(s);
         model.released(s, at);
         break;
       end
@@ -502,7 +503,7 @@ module gna_simd_core_tb;
     run_cycles(IdleSettle);
     $display("[%0d] %s: before the flush %s", cycle, model.test, model.summary());
     model.clear_counts();
-    lanes_on = 1'b1;
+    lanes_on  = 1'b1;
     random_on = random_saved;
   endtask
 
@@ -534,11 +535,14 @@ module gna_simd_core_tb;
     watchdog = budget;
     script.delete();
     default_knobs();
-    agg_op <= op;
+    agg_op   <= op;
     features <= FeatureWidth'(row);
-    reset_core();
+
+    // Start every other test with a flush, as a new job does
+    if (tests_run % 2 == 0 || tests_failed > 0) reset_core();
+    else flush_core();
     model.clear_counts();
-    lanes_on = 1'b1;
+    lanes_on  = 1'b1;
     last_slot = -1;
     $display("[%0d] %s: start, %s, D = %0d", cycle, name, op.name(), row);
   endtask
@@ -629,7 +633,7 @@ module gna_simd_core_tb;
     rotate = 0;
     foreach (patterns[p]) begin
       for (int mapping = 0; mapping < 3; mapping++) begin
-        int unsigned slots[3];
+        int unsigned slots [3];
         int unsigned blocks[3];
         case (mapping)
           0: begin
@@ -759,7 +763,7 @@ module gna_simd_core_tb;
     $display("[%0d] empty_blocks: directed units done, random units follow", cycle);
     random_on = 1'b1;
     empty_pct = 30;
-    zero_pct = 30;
+    zero_pct  = 30;
     run_cycles(3000);
     finish_test();
   endtask
@@ -835,7 +839,9 @@ module gna_simd_core_tb;
     automatic string back_to_back[$] = '{"XXXXXXXXXXXXXXXX", "XXXXYYYYXXXXZZZZXXXX"};
     automatic string xyx[$] = '{"XYX", "XYXYXYXYXYXY", "XYZXYZXYZXYZ", "XYYXXY", "XZYZXZYX"};
     automatic string xx[$] = '{"XX", "XX.XX..XX...XX", "XXYYXXZZXX", "X.XX.XXX"};
-    automatic string gaps[$] = '{"X.X.X.X.X", "X..X..X..X", "X...X...X", "XY.X.YX", "X.YX..X", "XYZ.X.YZX"};
+    automatic
+    string
+    gaps[$] = '{"X.X.X.X.X", "X..X..X..X", "X...X...X", "XY.X.YX", "X.YX..X", "XYZ.X.YZX"};
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("test=%s", only_test)) only_test = "";
     model = new();
@@ -882,7 +888,9 @@ module gna_simd_core_tb;
     // Corner cases that a full run must reach
     model.test = "corners";
     if (only_test == "") begin
-      automatic string corners[$] = '{
+      automatic
+      string
+      corners[$] = '{
           "same block 1 cycles apart",
           "same block 2 cycles apart",
           "same block 3 cycles apart",
@@ -901,7 +909,8 @@ module gna_simd_core_tb;
       };
       foreach (corners[c]) begin
         $display("corner: %0d x %s", model.hit_count(corners[c]), corners[c]);
-        if (model.hit_count(corners[c]) == 0) model.fail($sformatf("never reached: %s", corners[c]));
+        if (model.hit_count(corners[c]) == 0)
+          model.fail($sformatf("never reached: %s", corners[c]));
       end
     end
 

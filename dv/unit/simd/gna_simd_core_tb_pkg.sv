@@ -115,7 +115,7 @@ package gna_simd_core_tb_pkg;
   class simd_model;
     agg_op_e op;
     int unsigned features;
-    simd_unit units[Slots];
+    simd_unit slot_units[Slots];
     int draining;
     longint cycle;
     string test;
@@ -177,7 +177,7 @@ package gna_simd_core_tb_pkg;
 
     // Drop every unit, as a reset or flush does
     function automatic void clear();
-      foreach (units[s]) units[s] = new(s);
+      foreach (slot_units[s]) slot_units[s] = new(s);
       draining = -1;
     endfunction
 
@@ -213,19 +213,19 @@ package gna_simd_core_tb_pkg;
     endfunction
 
     function automatic bit is_free(int unsigned slot);
-      return units[slot].state == SLOT_FREE;
+      return slot_units[slot].state == SLOT_FREE;
     endfunction
 
     function automatic bit all_free();
-      foreach (units[s]) if (units[s].state != SLOT_FREE) return 1'b0;
+      foreach (slot_units[s]) if (slot_units[s].state != SLOT_FREE) return 1'b0;
       return 1'b1;
     endfunction
 
     // Slot holds work that must keep idle_o low
     function automatic bit busy(longint settle);
-      foreach (units[s]) begin
-        if (units[s].state inside {SLOT_OPEN, SLOT_DONE, SLOT_DRAINING}
-            && units[s].opened_at + settle <= cycle) begin
+      foreach (slot_units[s]) begin
+        if (slot_units[s].state inside {SLOT_OPEN, SLOT_DONE, SLOT_DRAINING}
+            && slot_units[s].opened_at + settle <= cycle) begin
           return 1'b1;
         end
       end
@@ -234,13 +234,13 @@ package gna_simd_core_tb_pkg;
 
     function automatic bit can_beat(int unsigned slot, longint at);
       simd_unit unit;
-      unit = units[slot];
+      unit = slot_units[slot];
       return unit.state == SLOT_OPEN && unit.sent < unit.beats && at >= unit.opened_at + 3;
     endfunction
 
     // Record an open driven for cycle at
     function automatic void open(simd_unit unit, longint at);
-      if (units[unit.slot].state != SLOT_FREE) begin
+      if (slot_units[unit.slot].state != SLOT_FREE) begin
         $fatal(1, "bench opened busy slot %0d", unit.slot);
       end
       unit.opened_at = at;
@@ -249,7 +249,7 @@ package gna_simd_core_tb_pkg;
       for (int b = 0; b < Blocks; b++) last_beat[unit.slot][b] = -100;
       unit.state = (unit.beats == 0) ? SLOT_DONE : SLOT_OPEN;
       unit.done_at = at;
-      units[unit.slot] = unit;
+      slot_units[unit.slot] = unit;
       units_opened++;
     endfunction
 
@@ -258,7 +258,7 @@ package gna_simd_core_tb_pkg;
                                  longint at);
       simd_unit unit;
       logic [Groups-1:0] groups;
-      unit = units[slot];
+      unit = slot_units[slot];
       if (!can_beat(slot, at) || block >= unit.blocks) begin
         $fatal(1, "bench sent an illegal beat to slot %0d block %0d", slot, block);
       end
@@ -266,7 +266,8 @@ package gna_simd_core_tb_pkg;
       if (at - last_beat[slot][block] <= 4) begin
         hit($sformatf("same block %0d cycles apart", at - last_beat[slot][block]));
       end
-      if (last_beat_at == at - 1 && last_beat_slot != int'(slot)) hit("other slot in the cycle before");
+      if (last_beat_at == at - 1 && last_beat_slot != int'(slot))
+        hit("other slot in the cycle before");
       if (last_beat_at == at - 1 && last_beat_slot == int'(slot) && last_beat_block != block) begin
         hit("other block of the slot in the cycle before");
       end
@@ -289,7 +290,7 @@ package gna_simd_core_tb_pkg;
       if (unit.block_beats[block] > max_terms) max_terms = unit.block_beats[block];
       unit.sent++;
       if (unit.sent == unit.beats) begin
-        unit.state = SLOT_DONE;
+        unit.state   = SLOT_DONE;
         unit.done_at = at;
       end
       groups = groups_of(unit.segment, block);
@@ -302,7 +303,7 @@ package gna_simd_core_tb_pkg;
       simd_unit unit;
       logic [Groups-1:0] groups;
       int mismatches;
-      unit = units[item.slot];
+      unit = slot_units[item.slot];
       if (!(unit.state inside {SLOT_DONE, SLOT_DRAINING})) begin
         fail($sformatf(
              "drain of slot %0d block %0d, which is %s with %0d of %0d beats sent",
@@ -318,26 +319,28 @@ package gna_simd_core_tb_pkg;
         fail($sformatf("slot %0d drains while slot %0d is part drained", item.slot, draining));
       end
       if (unit.state == SLOT_DONE) begin
-        foreach (units[s]) begin
-          if (s != item.slot && units[s].state == SLOT_DONE && units[s].done_at < cycle) begin
-            units[s].drains_seen++;
-            if (units[s].drains_seen == DrainStarts) begin
+        foreach (slot_units[s]) begin
+          if (s != item.slot && slot_units[s].state == SLOT_DONE
+              && slot_units[s].done_at < cycle) begin
+            slot_units[s].drains_seen++;
+            if (slot_units[s].drains_seen == DrainStarts) begin
               fail($sformatf(
                    "slot %0d completed at cycle %0d and is still not drained after %0d other slots",
                    s,
-                   units[s].done_at,
+                   slot_units[s].done_at,
                    DrainStarts
                    ));
             end
           end
         end
         unit.state = SLOT_DRAINING;
-        draining = item.slot;
+        draining   = item.slot;
       end
       if (item.block != unit.next_block) begin
-        fail($sformatf(
-             "%s drained block %0d, expected block %0d", unit.describe(), item.block, unit.next_block
-             ));
+        fail(
+            $sformatf(
+            "%s drained block %0d, expected block %0d", unit.describe(), item.block, unit.next_block
+            ));
       end
       groups = groups_of(unit.segment, item.block);
       if (item.last != (item.block == unit.blocks - 1)) begin
@@ -347,7 +350,10 @@ package gna_simd_core_tb_pkg;
           || item.split != unit.split || item.split_slot !== unit.split_slot
           || item.bank != unit.bank || item.addr !== unit.addr) begin
         fail($sformatf(
-             "%s block %0d fields: blocks %0d segment %0d degree %0d split %0b split slot %0d bank %0b addr %0h, expected %0d %0d %0d %0b %0d %0b %0h",
+             {
+               "%s block %0d fields: blocks %0d segment %0d degree %0d split %0b split slot %0d",
+               " bank %0b addr %0h, expected %0d %0d %0d %0b %0d %0b %0h"
+             },
              unit.describe(),
              item.block,
              item.blocks,
@@ -366,7 +372,7 @@ package gna_simd_core_tb_pkg;
              unit.addr
              ));
       end
-      if (item.zero !== unit.zero[item.block % Blocks]) begin
+      if (item.zero !== unit.zero[item.block%Blocks]) begin
         fail($sformatf("%s block %0d zero %0b", unit.describe(), item.block, item.zero));
       end
       if (item.groups !== groups) begin
@@ -395,7 +401,9 @@ package gna_simd_core_tb_pkg;
                    unit.describe(),
                    item.block,
                    lane,
-                   $signed(item.data[lane]),
+                   $signed(
+                       item.data[lane]
+                   ),
                    unit.acc[item.block%Blocks][lane],
                    op.name(),
                    unit.block_beats[item.block%Blocks]
@@ -429,7 +437,7 @@ package gna_simd_core_tb_pkg;
     // Check a free report seen in cycle now
     function automatic void freed(int unsigned slot);
       simd_unit unit;
-      unit = units[slot];
+      unit = slot_units[slot];
       if (unit.state != SLOT_FREEING || cycle < unit.freed_from) begin
         fail($sformatf(
              "free report of slot %0d, which is %s (%0d of %0d beats sent, block %0d next)",
@@ -442,29 +450,31 @@ package gna_simd_core_tb_pkg;
         return;
       end
       frees++;
-      freed_at[slot] = cycle;
-      units[slot] = new(slot);
+      freed_at[slot]   = cycle;
+      slot_units[slot] = new(slot);
     endfunction
 
     // Release pulse driven for cycle at
     function automatic void released(int unsigned slot, longint at);
-      units[slot].state = SLOT_FREEING;
-      units[slot].freed_from = at;
+      slot_units[slot].state = SLOT_FREEING;
+      slot_units[slot].freed_from = at;
       last_release_at = at;
     endfunction
 
     // Slots overdue for a free report or a drain
     function automatic void check_timeouts();
-      foreach (units[s]) begin
-        if (units[s].state == SLOT_DONE && cycle == units[s].done_at + longint'(DrainTimeout)) begin
+      foreach (slot_units[s]) begin
+        if (slot_units[s].state == SLOT_DONE
+            && cycle == slot_units[s].done_at + longint'(DrainTimeout)) begin
           fail($sformatf(
                "%s got its last beat in cycle %0d and has not drained for %0d cycles",
-               units[s].describe(),
-               units[s].done_at,
+               slot_units[s].describe(),
+               slot_units[s].done_at,
                DrainTimeout
                ));
         end
-        if (units[s].state == SLOT_FREEING && cycle == units[s].freed_from + longint'(FreeTimeout)) begin
+        if (slot_units[s].state == SLOT_FREEING
+            && cycle == slot_units[s].freed_from + longint'(FreeTimeout)) begin
           fail($sformatf("no free report of slot %0d within %0d cycles", s, FreeTimeout));
         end
       end
@@ -472,7 +482,10 @@ package gna_simd_core_tb_pkg;
 
     function automatic string summary();
       return $sformatf(
-          "%0d units, %0d beats, %0d blocks drained (%0d with beats), up to %0d beats per block, %0d frees, lanes %0d of %0d",
+          {
+            "%0d units, %0d beats, %0d blocks drained (%0d with beats),",
+            " up to %0d beats per block, %0d frees, lanes %0d of %0d"
+          },
           units_done,
           beats,
           blocks_drained,
