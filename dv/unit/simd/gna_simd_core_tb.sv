@@ -306,6 +306,8 @@ module gna_simd_core_tb;
     // Lane count
     if (lanes_on) begin
       if ($isunknown(lanes)) model.fail("unknown lanes_o");
+      else if (lanes > LaneCountWidth'(LanesPerCore))
+        model.fail($sformatf("lanes_o is %0d", lanes));
       else model.lanes_seen += 64'(lanes);
     end
 
@@ -501,7 +503,9 @@ module gna_simd_core_tb;
       step();
     end
     run_cycles(IdleSettle);
-    $display("[%0d] %s: before the flush %s", cycle, model.test, model.summary());
+    if (model.units_opened > 0) begin
+      $display("[%0d] %s: before the flush %s", cycle, model.test, model.summary());
+    end
     model.clear_counts();
     lanes_on  = 1'b1;
     random_on = random_saved;
@@ -540,7 +544,10 @@ module gna_simd_core_tb;
 
     // Start every other test with a flush, as a new job does
     if (tests_run % 2 == 0 || tests_failed > 0) reset_core();
-    else flush_core();
+    else begin
+      model.clear_counts();
+      flush_core();
+    end
     model.clear_counts();
     lanes_on  = 1'b1;
     last_slot = -1;
@@ -768,6 +775,23 @@ module gna_simd_core_tb;
     finish_test();
   endtask
 
+  // Full beat counts of extreme operands, the largest sums in use
+  task automatic extremes_test(agg_op_e op);
+    stim_item item;
+    if (!selected("extremes")) return;
+    start_test($sformatf("extremes_%s", op == AGG_MAX ? "max" : "sum"), op, 1024, 20000);
+    extreme_pct = 100;
+    for (int round = 0; round < 4; round++) begin
+      item = new(make_unit(round, 255, round, 4'b0000, round % 2 == 0));
+      script.push_back(item);
+      for (int i = 0; i < 255; i++) begin
+        item = new(null, round, (round == 3) ? i % 4 : round);
+        script.push_back(item);
+      end
+    end
+    finish_test();
+  endtask
+
   // Random traffic with a given setting
   task automatic random_test(string name, agg_op_e op, int unsigned row, int unsigned cycles);
     if (!selected(name)) return;
@@ -872,6 +896,8 @@ module gna_simd_core_tb;
     pattern_test("gaps", AGG_SUM, gaps);
     pattern_test("xyx_max", AGG_MAX, xyx);
     pattern_test("gaps_max", AGG_MAX, gaps);
+    extremes_test(AGG_SUM);
+    extremes_test(AGG_MAX);
     one_beat_test(AGG_SUM);
     reopen_test(AGG_MAX);
     drain_overlap_test(AGG_SUM);
