@@ -109,7 +109,7 @@ module gna_simd_core_tb;
   assign drain_ack = drain_valid && ack_enable;
 
   simd_model model;
-  stim_item script[$];
+  mailbox #(stim_item) script;
   longint cycle;
   longint test_start;
   longint watchdog;
@@ -442,11 +442,10 @@ module gna_simd_core_tb;
     end
 
     // Directed items wait until they are legal
-    if (script.size() > 0) begin
-      item = script[0];
+    if (script.try_peek(item)) begin
       if (item.unit != null && !model.is_free(item.unit.slot)) return;
       if (item.beat_slot >= 0 && !model.can_beat(item.beat_slot, at)) return;
-      void'(script.pop_front());
+      void'(script.try_get(item));
       if (item.unit != null) send_open(item.unit, at);
       if (item.beat_slot >= 0) send_beat(item.beat_slot, item.beat_block, at);
     end else if (random_on) begin
@@ -486,12 +485,17 @@ module gna_simd_core_tb;
     step();
   endtask
 
+  task automatic flush_script();
+    stim_item item;
+    while (script.try_get(item)) continue;
+  endtask
+
   // Flush in the current traffic, then wait for idle before new traffic
   task automatic flush_core();
     bit random_saved;
     random_saved = random_on;
     random_on = 1'b0;
-    script.delete();
+    flush_script();
     flush_request = 1'b1;
     $display("[%0d] %s: flush", cycle, model.test);
     run_cycles(2);
@@ -537,7 +541,7 @@ module gna_simd_core_tb;
     model.features = row;
     test_start = cycle;
     watchdog = budget;
-    script.delete();
+    flush_script();
     default_knobs();
     agg_op   <= op;
     features <= FeatureWidth'(row);
@@ -558,7 +562,7 @@ module gna_simd_core_tb;
   task automatic finish_test();
     open_pct = 0;
     if (beat_pct < 50) beat_pct = 50;
-    while (script.size() > 0 || !model.all_free()) step();
+    while (script.num() > 0 || !model.all_free()) step();
     for (int wait_cycles = 0; !idle; wait_cycles++) begin
       if (wait_cycles == IdleSettle) begin
         model.fail("idle_o not high after every slot was freed");
@@ -619,7 +623,7 @@ module gna_simd_core_tb;
       if (opened[slot]) continue;
       opened[slot] = 1'b1;
       item = new(make_unit(slot, counts[slot], 0, 4'b0000, split));
-      script.push_back(item);
+      script.put(item);
     end
     for (int i = 0; i < pattern.len(); i++) begin
       stim_item item;
@@ -628,7 +632,7 @@ module gna_simd_core_tb;
       end else begin
         item = new();
       end
-      script.push_back(item);
+      script.put(item);
     end
   endtask
 
@@ -658,7 +662,7 @@ module gna_simd_core_tb;
         endcase
         queue_pattern(patterns[p], slots, blocks, (rotate % 2) == 0);
         rotate++;
-        while (script.size() > 0) step();
+        while (script.num() > 0) step();
       end
       $display("[%0d] %s: pattern %s done", cycle, name, patterns[p]);
     end
@@ -674,11 +678,11 @@ module gna_simd_core_tb;
       int unsigned slot;
       slot = (round < 16) ? round % Slots : 5;
       item = new(make_unit(slot, 1, 0, 4'b0000, round % 3 != 0));
-      script.push_back(item);
+      script.put(item);
       item = new(null, slot, 0);
-      script.push_back(item);
+      script.put(item);
       release_max = 1 + round % 2;
-      while (script.size() > 0) step();
+      while (script.num() > 0) step();
     end
     finish_test();
   endtask
@@ -695,12 +699,12 @@ module gna_simd_core_tb;
       slot  = (round / 10) * 3;
       beats = 1 + round % 5;
       item  = new(make_unit(slot, beats, round % 2, 4'b0000, round % 2 == 0));
-      script.push_back(item);
+      script.put(item);
       for (int i = 0; i < beats; i++) begin
         item = new(null, slot, (round + i) % 4);
-        script.push_back(item);
+        script.put(item);
       end
-      while (script.size() > 0) step();
+      while (script.num() > 0) step();
     end
     finish_test();
   endtask
@@ -716,27 +720,27 @@ module gna_simd_core_tb;
     ack_stretch = 3;
     for (int round = 0; round < 3; round++) begin
       item = new(make_unit(0, 240, round, 4'b0000, round != 1));
-      script.push_back(item);
+      script.put(item);
       next_short = 1;
       long_beats = 0;
       for (int i = 0; long_beats < 240; i++) begin
         if (i % 8 == 0 && i < 200) begin
           item = new(make_unit(next_short, 2, 3 - round, 4'b0000, i % 16 == 0), 0, i % 4);
-          script.push_back(item);
+          script.put(item);
           long_beats++;
         end else if (i % 8 == 4 && i < 200) begin
           item = new(null, next_short, 1);
-          script.push_back(item);
+          script.put(item);
           item = new(null, next_short, 3);
-          script.push_back(item);
+          script.put(item);
           next_short = next_short % (Slots - 1) + 1;
         end else begin
           item = new(null, 0, (i / 3) % 4);
-          script.push_back(item);
+          script.put(item);
           long_beats++;
         end
       end
-      while (script.size() > 0) step();
+      while (script.num() > 0) step();
       $display("[%0d] drain_while_accumulate: round %0d queued", cycle, round);
     end
     finish_test();
@@ -752,7 +756,7 @@ module gna_simd_core_tb;
       int unsigned slot;
       slot = round % Slots;
       item = new(make_unit(slot, 0, round % 3, 4'(round), round % 2 == 0));
-      script.push_back(item);
+      script.put(item);
     end
     for (int round = 0; round < 16; round++) begin
       int unsigned slot;
@@ -760,13 +764,13 @@ module gna_simd_core_tb;
       slot = (round * 3) % Slots;
       unit = make_unit(slot, 3, round % 3, 4'b0000, round % 2 == 1);
       item = new(unit);
-      script.push_back(item);
+      script.put(item);
       for (int i = 0; i < 3; i++) begin
         item = new(null, slot, (round % unit.blocks + i * (round / 8)) % unit.blocks);
-        script.push_back(item);
+        script.put(item);
       end
     end
-    while (script.size() > 0) step();
+    while (script.num() > 0) step();
     $display("[%0d] empty_blocks: directed units done, random units follow", cycle);
     random_on = 1'b1;
     empty_pct = 30;
@@ -783,10 +787,10 @@ module gna_simd_core_tb;
     extreme_pct = 100;
     for (int round = 0; round < 4; round++) begin
       item = new(make_unit(round, 255, round, 4'b0000, round % 2 == 0));
-      script.push_back(item);
+      script.put(item);
       for (int i = 0; i < 255; i++) begin
         item = new(null, round, (round == 3) ? i % 4 : round);
-        script.push_back(item);
+        script.put(item);
       end
     end
     finish_test();
@@ -869,6 +873,7 @@ module gna_simd_core_tb;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("test=%s", only_test)) only_test = "";
     model = new();
+    script = new();
     cycle = 0;
     test_start = 0;
     watchdog = 1000;
