@@ -442,7 +442,7 @@ module gna_simd_core_tb;
     end
 
     // Directed items wait until they are legal
-    if (script.try_peek(item)) begin
+    if (script.try_peek(item) > 0) begin
       if (item.unit != null && !model.is_free(item.unit.slot)) return;
       if (item.beat_slot >= 0 && !model.can_beat(item.beat_slot, at)) return;
       void'(script.try_get(item));
@@ -487,7 +487,7 @@ module gna_simd_core_tb;
 
   task automatic flush_script();
     stim_item item;
-    while (script.try_get(item)) continue;
+    while (script.try_get(item) > 0) continue;
   endtask
 
   // Flush in the current traffic, then wait for idle before new traffic
