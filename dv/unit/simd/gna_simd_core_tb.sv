@@ -109,7 +109,7 @@ module gna_simd_core_tb;
   assign drain_ack = drain_valid && ack_enable;
 
   simd_model model;
-  mailbox #(stim_item) script;
+  mailbox #(script_item) script;
   longint cycle;
   longint test_start;
   longint watchdog;
@@ -400,8 +400,8 @@ module gna_simd_core_tb;
 
   // Inputs of the next cycle
   task automatic drive();
-    longint   at;
-    stim_item item;
+    longint at;
+    script_item item;
     at = cycle + 1;
     flush <= 1'b0;
     open <= 1'b0;
@@ -486,7 +486,7 @@ module gna_simd_core_tb;
   endtask
 
   task automatic flush_script();
-    stim_item item;
+    script_item item;
     while (script.try_get(item) > 0) continue;
   endtask
 
@@ -617,7 +617,7 @@ module gna_simd_core_tb;
     end
     for (int i = 0; i < pattern.len(); i++) begin
       int unsigned slot;
-      stim_item item;
+      script_item  item;
       if (letter(pattern[i]) < 0) continue;
       slot = slots[letter(pattern[i])];
       if (opened[slot]) continue;
@@ -626,7 +626,7 @@ module gna_simd_core_tb;
       script.put(item);
     end
     for (int i = 0; i < pattern.len(); i++) begin
-      stim_item item;
+      script_item item;
       if (letter(pattern[i]) >= 0) begin
         item = new(null, slots[letter(pattern[i])], blocks[letter(pattern[i])]);
       end else begin
@@ -671,7 +671,7 @@ module gna_simd_core_tb;
 
   // One-beat slots drained right after their beat, and reopened at once
   task automatic one_beat_test(agg_op_e op);
-    stim_item item;
+    script_item item;
     if (!selected("one_beat_drain")) return;
     start_test("one_beat_drain", op, 16, 20000);
     for (int round = 0; round < 24; round++) begin
@@ -689,7 +689,7 @@ module gna_simd_core_tb;
 
   // Reopen a slot in the cycle after its free report
   task automatic reopen_test(agg_op_e op);
-    stim_item item;
+    script_item item;
     if (!selected("reopen")) return;
     start_test("reopen", op, 512, 40000);
     release_max = 1;
@@ -711,7 +711,7 @@ module gna_simd_core_tb;
 
   // Short slots complete and drain while one long slot takes a beat most cycles
   task automatic drain_overlap_test(agg_op_e op);
-    stim_item item;
+    script_item  item;
     int unsigned next_short;
     int unsigned long_beats;
     if (!selected("drain_while_accumulate")) return;
@@ -748,7 +748,7 @@ module gna_simd_core_tb;
 
   // Units that expect no beats, and blocks left without beats
   task automatic empty_test(agg_op_e op);
-    stim_item item;
+    script_item item;
     if (!selected("empty_blocks")) return;
     start_test("empty_blocks", op, 768, 40000);
     ack_pct = 70;
@@ -781,7 +781,7 @@ module gna_simd_core_tb;
 
   // Full beat counts of extreme operands, the largest sums in use
   task automatic extremes_test(agg_op_e op);
-    stim_item item;
+    script_item item;
     if (!selected("extremes")) return;
     start_test($sformatf("extremes_%s", op == AGG_MAX ? "max" : "sum"), op, 1024, 20000);
     extreme_pct = 100;

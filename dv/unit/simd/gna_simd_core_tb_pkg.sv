@@ -99,7 +99,7 @@ package gna_simd_core_tb_pkg;
   endclass
 
   // Inputs of one cycle of a directed sequence; slot -1 means none
-  class stim_item;
+  class script_item;
     simd_unit unit;
     int beat_slot;
     int beat_block;
