@@ -308,6 +308,11 @@ high. A write to a read-only register is ignored without an error.
      - RO
      - 0
      - Tiles whose every output row was written
+   * - 0x13C
+     - WEIGHT_WAIT
+     - RO
+     - 0
+     - Cycles in which the combination array waited for a weight row
 
 Counters count from reset or CLEAR_COUNTERS, wrap at 2\ :sup:`32`, and count
 across jobs. The read-byte counters count 64 bytes for every read beat accepted,
@@ -315,7 +320,11 @@ including beats that are discarded after an error. JOBS counts every descriptor
 taken from the ring, including one whose fetch failed. TILES counts the tiles of
 both passes of a combine-first job. The aggregation engine is busy in a cycle when the edge unit, the
 scheduler, the gather unit or the SIMD cores hold work. The combination engine
-is busy in a cycle when it holds a tile.
+is busy in a cycle when it holds a tile. WEIGHT_WAIT counts a cycle when the
+array has started a vertex group, whose aggregated rows and output space it
+already holds, and does not take the group's next step because the weight row of
+that step is not yet in the weight buffer. This includes the wait for the first
+weight rows of a pass, and in such a cycle the array takes no step.
 
 ``irq_o`` is high while any bit of IRQ_STATUS & IRQ_ENABLE is set.
 

@@ -39,6 +39,7 @@
 #define GNA_WINDOW_MISSES   0x130u
 #define GNA_JOBS            0x134u
 #define GNA_TILES           0x138u
+#define GNA_WEIGHT_WAIT     0x13Cu
 
 #define GNA_ID_VALUE        0x474E4101u
 

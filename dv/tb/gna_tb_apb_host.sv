@@ -35,7 +35,7 @@ module gna_tb_apb_host
   function automatic bit listed(logic [ApbAddrWidth-1:0] offset);
     if (offset[1:0] != 2'b00) return 1'b0;
     if (offset <= 12'h034 || offset == 12'h040 || offset == 12'h044) return 1'b1;
-    return offset >= 12'h100 && offset <= 12'h138;
+    return offset >= 12'h100 && offset <= 12'h13C;
   endfunction
 
   // Run one transfer and check its completion

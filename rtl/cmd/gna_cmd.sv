@@ -501,6 +501,7 @@ module gna_cmd
       .wr_beat_i     (ctrl.perf_wr_beat),
       .array_en_i    (ctrl.perf_array_en),
       .mac_i         (ctrl.perf_mac),
+      .weight_wait_i (ctrl.perf_weight_wait),
       .win_hit_i     (ctrl.perf_win_hit),
       .win_miss_i    (ctrl.perf_win_miss),
       .job_done_i    (job_done),
@@ -516,7 +517,7 @@ module gna_cmd
   logic [11:0] counter_offset;
 
   assign counter_offset = paddr_i - RegCounterBase;
-  assign counter_words  = {32'd0, counters};
+  assign counter_words  = counters;
 
   always_comb begin
     pass_field = 2'd0;

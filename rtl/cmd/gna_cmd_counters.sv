@@ -15,6 +15,7 @@ module gna_cmd_counters
     input  logic                               wr_beat_i,
     input  logic                               array_en_i,
     input  logic                               mac_i,
+    input  logic                               weight_wait_i,
     input  logic                               win_hit_i,
     input  logic                               win_miss_i,
     input  logic                               job_done_i,
@@ -33,6 +34,7 @@ module gna_cmd_counters
   logic wr_beat_q;
   logic array_en_q;
   logic mac_q;
+  logic weight_wait_q;
   logic win_hit_q;
   logic win_miss_q;
   logic job_done_q;
@@ -50,6 +52,7 @@ module gna_cmd_counters
       wr_beat_q      <= 1'b0;
       array_en_q     <= 1'b0;
       mac_q          <= 1'b0;
+      weight_wait_q  <= 1'b0;
       win_hit_q      <= 1'b0;
       win_miss_q     <= 1'b0;
       job_done_q     <= 1'b0;
@@ -64,6 +67,7 @@ module gna_cmd_counters
       wr_beat_q      <= wr_beat_i;
       array_en_q     <= array_en_i;
       mac_q          <= mac_i;
+      weight_wait_q  <= weight_wait_i;
       win_hit_q      <= win_hit_i;
       win_miss_q     <= win_miss_i;
       job_done_q     <= job_done_i;
@@ -89,6 +93,7 @@ module gna_cmd_counters
     increment[CNT_WIN_MISSES] = 32'(win_miss_q);
     increment[CNT_JOBS] = 32'(job_done_q);
     increment[CNT_TILES] = 32'(tile_done_q);
+    increment[CNT_WEIGHT_WAIT] = 32'(weight_wait_q);
   end
 
   always_ff @(posedge clk_i) begin

@@ -41,10 +41,11 @@ package gna_cmd_regs_pkg;
     CNT_WIN_HITS     = 4'd11,
     CNT_WIN_MISSES   = 4'd12,
     CNT_JOBS         = 4'd13,
-    CNT_TILES        = 4'd14
+    CNT_TILES        = 4'd14,
+    CNT_WEIGHT_WAIT  = 4'd15
   } counter_e;
 
-  localparam int unsigned NumCounters = 15;
+  localparam int unsigned NumCounters = 16;
 
   // Descriptor size and status record placement
   localparam int unsigned DescBeats = 4;

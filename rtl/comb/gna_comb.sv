@@ -14,8 +14,10 @@ module gna_comb
   localparam int unsigned Dim = ArrayDim;
   localparam int unsigned RingBeats = WeightBufBytes / BeatBytes;
   localparam int unsigned IndexWidth = $clog2(RingBeats);
-  localparam int unsigned StageDepth = 32;
-  localparam int unsigned StageCountWidth = $clog2(StageDepth + 1);
+  localparam int unsigned LandBeats = 256;
+  localparam int unsigned BurstSlots = 16;
+  localparam int unsigned SlotWidth = $clog2(BurstSlots);
+  localparam int unsigned PosWidth = IndexWidth + 2;
   localparam int unsigned RowWidth = $clog2(Dim);
   localparam int unsigned CountWidth = $clog2(Dim + 1);
   localparam int unsigned ColBlockWidth = $clog2(MaxOutputs / Dim + 1);
@@ -40,27 +42,26 @@ module gna_comb
   logic                       param_write;
   logic                       param_bias;
   logic [ParamIndexWidth-1:0] param_index;
-  logic                       stage_push;
-  logic                       stage_parity;
-  logic [     IndexWidth-1:0] stage_index;
-  logic [StageCountWidth-1:0] stage_count;
-  logic                       stage_written;
-  logic                       stage_written_parity;
+  logic                       land_push;
+  logic [      SlotWidth-1:0] land_slot;
+  logic [     IndexWidth-1:0] land_index;
+  logic                       written;
+  logic [      SlotWidth-1:0] written_slot;
   logic                       resident;
-  // The ring index wraps, so a full-buffer block advances it by zero
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [       IndexWidth:0] block_beats;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [  ColBlockWidth-1:0] col_blocks;
-  logic [  ColBlockWidth-1:0] blocks_ready;
-  logic                       block_release;
+  logic [       PosWidth-1:0] frontier;
+  logic [        SlotWidth:0] advance;
+  logic                       beat_release;
+  logic                       weight_wait;
   logic                       params_ready;
   logic                       loader_idle;
 
   gna_comb_loader #(
       .Dim       (Dim),
       .RingBeats (RingBeats),
-      .StageDepth(StageDepth)
+      .LandBeats (LandBeats),
+      .BurstSlots(BurstSlots)
   ) u_loader (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
@@ -85,17 +86,17 @@ module gna_comb
       .param_write_o         (param_write),
       .param_bias_o          (param_bias),
       .param_index_o         (param_index),
-      .stage_push_o          (stage_push),
-      .stage_parity_o        (stage_parity),
-      .stage_index_o         (stage_index),
-      .stage_count_i         (stage_count),
-      .stage_written_i       (stage_written),
-      .stage_written_parity_i(stage_written_parity),
+      .land_push_o           (land_push),
+      .land_slot_o           (land_slot),
+      .land_index_o          (land_index),
+      .written_i             (written),
+      .written_slot_i        (written_slot),
       .resident_o            (resident),
       .block_beats_o         (block_beats),
       .col_blocks_o          (col_blocks),
-      .blocks_ready_o        (blocks_ready),
-      .block_release_i       (block_release),
+      .frontier_o            (frontier),
+      .advance_o             (advance),
+      .beat_release_i        (beat_release),
       .params_ready_o        (params_ready),
       .idle_o                (loader_idle)
   );
@@ -109,22 +110,22 @@ module gna_comb
   gna_comb_wbuf #(
       .Dim       (Dim),
       .RingBeats (RingBeats),
-      .StageDepth(StageDepth)
+      .LandBeats (LandBeats),
+      .BurstSlots(BurstSlots)
   ) u_wbuf (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .flush_i         (flush),
-      .push_i          (stage_push),
-      .push_parity_i   (stage_parity),
-      .push_index_i    (stage_index),
-      .push_data_i     (mem_rd.rsp_data),
-      .stage_count_o   (stage_count),
-      .written_o       (stage_written),
-      .written_parity_o(stage_written_parity),
-      .read_i          (weight_read),
-      .read_half_i     (weight_half),
-      .read_index_i    (weight_index),
-      .read_data_o     (weight_word)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush),
+      .push_i        (land_push),
+      .push_slot_i   (land_slot),
+      .push_index_i  (land_index),
+      .push_data_i   (mem_rd.rsp_data),
+      .written_o     (written),
+      .written_slot_o(written_slot),
+      .read_i        (weight_read),
+      .read_half_i   (weight_half),
+      .read_index_i  (weight_index),
+      .read_data_o   (weight_word)
   );
 
   // Bias and scale buffer
@@ -223,7 +224,7 @@ module gna_comb
       .flush_i           (flush),
       .features_i        (ctrl.cfg.features),
       .col_blocks_i      (col_blocks),
-      .block_beats_i     (block_beats[IndexWidth-1:0]),
+      .block_beats_i     (block_beats),
       .out_addr_i        (ctrl.cfg.out_addr),
       .out_stride_i      (ctrl.cfg.out_stride),
       .out_bitmap_addr_i (ctrl.cfg.out_bitmap_addr),
@@ -234,8 +235,10 @@ module gna_comb
       .tile_room_o       (sched_room),
       .params_ready_i    (params_ready),
       .resident_i        (resident),
-      .blocks_ready_i    (blocks_ready),
-      .block_release_o   (block_release),
+      .frontier_i        (frontier),
+      .advance_i         (advance),
+      .beat_release_o    (beat_release),
+      .weight_wait_o     (weight_wait),
       .row0_ready_i      (row0_ready),
       .row_credit_i      (row_credit),
       .bitmap_credit_i   (bitmap_credit),
@@ -493,6 +496,8 @@ module gna_comb
   assign abc.release_valid = bypass ? bypass_release : fetch_release;
 
   assign tile_held         = fetch_held || bypass_held;
+
+  assign ctrl.perf_weight_wait = weight_wait;
 
   assign ctrl.comb_idle    = loader_idle && fetch_idle && sched_idle && out_idle && bypass_idle;
 

@@ -5,10 +5,12 @@ module gna_comb_loader
 #(
     parameter int unsigned Dim = ArrayDim,
     parameter int unsigned RingBeats = WeightBufBytes / BeatBytes,
-    parameter int unsigned StageDepth = 32,
+    parameter int unsigned LandBeats = 256,
+    parameter int unsigned BurstSlots = 16,
     localparam int unsigned IndexWidth = $clog2(RingBeats),
+    localparam int unsigned PosWidth = IndexWidth + 2,
+    localparam int unsigned SlotWidth = $clog2(BurstSlots),
     localparam int unsigned ColBlockWidth = $clog2(MaxOutputs / Dim + 1),
-    localparam int unsigned StageCountWidth = $clog2(StageDepth + 1),
     localparam int unsigned ParamIndexWidth = $clog2(MaxOutputs / 16)
 ) (
     input  logic                            clk_i,
@@ -30,25 +32,29 @@ module gna_comb_loader
     output logic      [  ReqBeatsWidth-1:0] req_beats_m1_o,
     output read_tag_t                       req_tag_o,
     input  logic                            rsp_valid_i,
+    // The tag bits between the burst slot and the kind are zero
+    /* verilator lint_off UNUSEDSIGNAL */
     input  read_tag_t                       rsp_tag_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic      [ BeatIndexWidth-1:0] rsp_beat_i,
     // Parameter writes
     output logic                            param_write_o,
     output logic                            param_bias_o,
     output logic      [ParamIndexWidth-1:0] param_index_o,
-    // Weight beats into the staging buffer
-    output logic                            stage_push_o,
-    output logic                            stage_parity_o,
-    output logic      [     IndexWidth-1:0] stage_index_o,
-    input  logic      [StageCountWidth-1:0] stage_count_i,
-    input  logic                            stage_written_i,
-    input  logic                            stage_written_parity_i,
-    // Column block state for the scheduler
+    // Weight beats into the landing buffer
+    output logic                            land_push_o,
+    output logic      [      SlotWidth-1:0] land_slot_o,
+    output logic      [     IndexWidth-1:0] land_index_o,
+    // Weight beats written into the weight buffer
+    input  logic                            written_i,
+    input  logic      [      SlotWidth-1:0] written_slot_i,
+    // Weight stream state for the scheduler
     output logic                            resident_o,
     output logic      [       IndexWidth:0] block_beats_o,
     output logic      [  ColBlockWidth-1:0] col_blocks_o,
-    output logic      [  ColBlockWidth-1:0] blocks_ready_o,
-    input  logic                            block_release_i,
+    output logic      [   PosWidth-1:0]     frontier_o,
+    output logic      [     SlotWidth:0]    advance_o,
+    input  logic                            beat_release_i,
     output logic                            params_ready_o,
     output logic                            idle_o
 );
@@ -66,37 +72,43 @@ module gna_comb_loader
   localparam logic [1:0] KindScale = 2'd1;
   localparam logic [1:0] KindBias = 2'd2;
   localparam int unsigned MatrixWidth = IndexWidth + ColBlockWidth + 1;
+  localparam int unsigned LandWidth = $clog2(LandBeats + 1);
+  localparam int unsigned LengthWidth = $clog2(MaxReqBeats + 1);
 
-  load_state_e                                   state_q;
+  load_state_e                            state_q;
 
-  logic        [ColBlockWidth-1:0]               col_blocks_q;
-  logic        [     IndexWidth:0]               block_beats_q;
-  logic        [              6:0]               param_beats_q;
-  logic                                          resident_q;
-  logic        [              6:0]               param_left_q;
-  logic        [ParamIndexWidth:0]               param_sent_q;
-  logic        [              7:0]               param_recv_q;
-  logic        [              7:0]               param_total_q;
-  addr_t                                         addr_q;
-  logic        [     IndexWidth:0]               beat_q;
-  logic        [ColBlockWidth-1:0]               load_block_q;
-  logic        [   IndexWidth-1:0]               ring_q;
-  logic                                          parity_q;
-  vertex_t                                       remain_q;
-  logic        [              1:0]               loading_q;
-  logic        [              1:0][IndexWidth:0] written_q;
-  logic                                          head_q;
-  logic        [ColBlockWidth-1:0]               ready_q;
-  logic        [   IndexWidth+1:0]               ring_used_q;
-  logic        [StageCountWidth:0]               pending_q;
+  logic        [      ColBlockWidth-1:0]  col_blocks_q;
+  logic        [           IndexWidth:0]  block_beats_q;
+  logic        [                    6:0]  param_beats_q;
+  logic                                   resident_q;
+  logic        [                    6:0]  param_left_q;
+  logic        [      ParamIndexWidth:0]  param_sent_q;
+  logic        [                    7:0]  param_recv_q;
+  logic        [                    7:0]  param_total_q;
+  addr_t                                  addr_q;
+  logic        [           IndexWidth:0]  beat_q;
+  logic        [      ColBlockWidth-1:0]  load_block_q;
+  logic        [           PosWidth-1:0]  pos_q;
+  vertex_t                                remain_q;
+  logic        [         IndexWidth+1:0]  ring_used_q;
+  logic        [          LandWidth-1:0]  land_used_q;
 
-  logic        [              4:0]               burst;
-  logic        [     IndexWidth:0]               block_left;
-  logic                                          weight_room;
-  logic                                          issue;
-  logic                                          block_done;
-  logic                                          rsp_weight;
-  logic        [  MatrixWidth-1:0]               matrix_beats;
+  // Bursts in issue order until every beat is in the weight buffer
+  logic        [         SlotWidth-1:0]   slot_head_q;
+  logic        [         SlotWidth-1:0]   slot_tail_q;
+  logic        [           SlotWidth:0]   slot_count_q;
+  logic        [        BurstSlots-1:0][LengthWidth-1:0] slot_length_q;
+  logic        [        BurstSlots-1:0][LengthWidth-1:0] slot_left_q;
+  logic        [           PosWidth-1:0]  frontier_q;
+
+  logic        [                    4:0]  burst;
+  logic        [           IndexWidth:0]  block_left;
+  logic                                   weight_room;
+  logic                                   issue;
+  logic                                   weight_issue;
+  logic                                   slot_done;
+  logic                                   rsp_weight;
+  logic        [        MatrixWidth-1:0]  matrix_beats;
 
   // Requests never exceed 16 beats and never cross a column block
   assign block_left = block_beats_q - beat_q;
@@ -111,14 +123,15 @@ module gna_comb_loader
     end
   end
 
-  assign weight_room = ((beat_q != '0) || !loading_q[parity_q])
-                    && ((StageCountWidth + 1)'(stage_count_i) + pending_q + (StageCountWidth + 1)'(burst)
-                        <= (StageCountWidth + 1)'(StageDepth))
-                    && (ring_used_q + (IndexWidth + 2)'(burst) <= (IndexWidth + 2)'(RingBeats));
+  // Reserve landing buffer, weight buffer and a burst slot for each request
+  assign weight_room = (land_used_q + LandWidth'(burst) <= LandWidth'(LandBeats))
+                    && (ring_used_q + (IndexWidth + 2)'(burst) <= (IndexWidth + 2)'(RingBeats))
+                    && (slot_count_q != (SlotWidth + 1)'(BurstSlots));
 
   assign req_valid_o = !flush_i && ((state_q == LoadScale) || (state_q == LoadBias)
                     || ((state_q == LoadWeight) && weight_room));
   assign issue = req_valid_o && req_ready_i;
+  assign weight_issue = issue && (state_q == LoadWeight);
 
   always_comb begin
     req_beats_m1_o = ReqBeatsWidth'(burst - 1'b1);
@@ -130,8 +143,8 @@ module gna_comb_loader
       default:   req_tag_o[31:30] = KindWeight;
     endcase
     if (state_q == LoadWeight) begin
-      req_tag_o[IndexWidth]     = parity_q;
-      req_tag_o[IndexWidth-1:0] = ring_q;
+      req_tag_o[IndexWidth+:SlotWidth] = slot_tail_q;
+      req_tag_o[IndexWidth-1:0]        = pos_q[IndexWidth-1:0];
     end else begin
       req_tag_o[ParamIndexWidth-1:0] = param_sent_q[ParamIndexWidth-1:0];
     end
@@ -153,8 +166,7 @@ module gna_comb_loader
       addr_q        <= '0;
       beat_q        <= '0;
       load_block_q  <= '0;
-      ring_q        <= '0;
-      parity_q      <= 1'b0;
+      pos_q         <= '0;
       remain_q      <= '0;
     end else if (start_i) begin
       state_q       <= LoadSetup;
@@ -188,20 +200,18 @@ module gna_comb_loader
                 addr_q       <= weight_addr_i;
                 beat_q       <= '0;
                 load_block_q <= '0;
-                ring_q       <= '0;
-                parity_q     <= 1'b0;
+                pos_q        <= '0;
               end
             end
           end
         end
         LoadWeight: begin
           if (issue) begin
-            ring_q <= ring_q + IndexWidth'(burst);
+            pos_q  <= pos_q + PosWidth'(burst);
             addr_q <= addr_q + (addr_t'(burst) << 6);
             beat_q <= beat_q + (IndexWidth + 1)'(burst);
             if (block_left == (IndexWidth + 1)'(burst)) begin
               beat_q       <= '0;
-              parity_q     <= !parity_q;
               load_block_q <= load_block_q + 1'b1;
               if ((load_block_q + 1'b1) == col_blocks_q) begin
                 load_block_q <= '0;
@@ -220,26 +230,16 @@ module gna_comb_loader
     end
   end
 
-  // Count beats in flight to the staging buffer
-  assign rsp_weight = rsp_valid_i && (rsp_tag_i[31:30] == KindWeight);
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || flush_i || start_i) begin
-      pending_q <= '0;
-    end else begin
-      pending_q <= pending_q + ((issue && (state_q == LoadWeight)) ? (StageCountWidth + 1)'(burst) : '0)
-                             - (StageCountWidth + 1)'(rsp_weight);
-    end
-  end
-
-  assign stage_push_o   = rsp_weight;
-  assign stage_parity_o = rsp_tag_i[IndexWidth];
-  assign stage_index_o  = rsp_tag_i[IndexWidth-1:0] + IndexWidth'(rsp_beat_i);
+  // Land weight beats in arrival order, with their burst slot and ring index
+  assign rsp_weight   = rsp_valid_i && (rsp_tag_i[31:30] == KindWeight);
+  assign land_push_o  = rsp_weight;
+  assign land_slot_o  = rsp_tag_i[IndexWidth+:SlotWidth];
+  assign land_index_o = rsp_tag_i[IndexWidth-1:0] + IndexWidth'(rsp_beat_i);
 
   // Parameter beats are written straight into their buffer
-  assign param_write_o  = rsp_valid_i && (rsp_tag_i[31:30] != KindWeight);
-  assign param_bias_o   = rsp_tag_i[31:30] == KindBias;
-  assign param_index_o  = rsp_tag_i[ParamIndexWidth-1:0] + ParamIndexWidth'(rsp_beat_i);
+  assign param_write_o = rsp_valid_i && (rsp_tag_i[31:30] != KindWeight);
+  assign param_bias_o  = rsp_tag_i[31:30] == KindBias;
+  assign param_index_o = rsp_tag_i[ParamIndexWidth-1:0] + ParamIndexWidth'(rsp_beat_i);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i || start_i) begin
@@ -249,54 +249,61 @@ module gna_comb_loader
     end
   end
 
-  // Column blocks complete in load order, two at most in flight
-  assign block_done = loading_q[head_q] && (written_q[head_q] == block_beats_q);
+  // Retire bursts in issue order once all their beats are written, which moves
+  // the frontier of the weight stream past them
+  assign slot_done = (slot_count_q != '0) && (slot_left_q[slot_head_q] == '0);
+  assign advance_o = slot_done ? (SlotWidth + 1)'(slot_length_q[slot_head_q]) : '0;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i || start_i) begin
-      loading_q <= '0;
-      written_q <= '0;
-      head_q    <= 1'b0;
+      slot_head_q  <= '0;
+      slot_tail_q  <= '0;
+      slot_count_q <= '0;
+      frontier_q   <= '0;
     end else begin
-      for (int p = 0; p < 2; p++) begin
-        if (block_done && (head_q == 1'(p))) begin
-          loading_q[p] <= 1'b0;
-          written_q[p] <= '0;
-        end else begin
-          if (issue && (state_q == LoadWeight) && (beat_q == '0) && (parity_q == 1'(p))) begin
-            loading_q[p] <= 1'b1;
-          end
-          if (stage_written_i && (stage_written_parity_i == 1'(p))) begin
-            written_q[p] <= written_q[p] + 1'b1;
-          end
-        end
+      if (weight_issue) begin
+        slot_tail_q <= slot_tail_q + 1'b1;
       end
-      if (block_done) begin
-        head_q <= !head_q;
+      if (slot_done) begin
+        slot_head_q <= slot_head_q + 1'b1;
+      end
+      slot_count_q <= slot_count_q + (SlotWidth + 1)'(weight_issue) - (SlotWidth + 1)'(slot_done);
+      frontier_q   <= frontier_q + PosWidth'(advance_o);
+    end
+  end
+
+  // A written beat belongs to an open slot, never to the one being opened
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < BurstSlots; s++) begin
+      if (weight_issue && (slot_tail_q == SlotWidth'(s))) begin
+        slot_length_q[s] <= LengthWidth'(burst);
+        slot_left_q[s]   <= LengthWidth'(burst);
+      end else if (written_i && (written_slot_i == SlotWidth'(s))) begin
+        slot_left_q[s] <= slot_left_q[s] - 1'b1;
       end
     end
   end
 
-  // Count loaded blocks and ring occupancy
+  // Count landing buffer and weight buffer occupancy
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i || start_i) begin
-      ready_q     <= '0;
+      land_used_q <= '0;
       ring_used_q <= '0;
     end else begin
-      ready_q <= ready_q + ColBlockWidth'(block_done) - ColBlockWidth'(block_release_i);
-      ring_used_q <= ring_used_q
-                   + ((issue && (state_q == LoadWeight)) ? (IndexWidth + 2)'(burst) : '0)
-                   - (block_release_i ? (IndexWidth + 2)'(block_beats_q) : '0);
+      land_used_q <= land_used_q + (weight_issue ? LandWidth'(burst) : '0)
+                   - LandWidth'(written_i);
+      ring_used_q <= ring_used_q + (weight_issue ? (IndexWidth + 2)'(burst) : '0)
+                   - (IndexWidth + 2)'(beat_release_i);
     end
   end
 
   assign resident_o = resident_q;
   assign block_beats_o = block_beats_q;
   assign col_blocks_o = col_blocks_q;
-  assign blocks_ready_o = ready_q;
+  assign frontier_o = frontier_q;
   assign params_ready_o = (state_q == LoadWeight || state_q == LoadDone)
                        && (param_recv_q == param_total_q);
-  assign idle_o = ((state_q == LoadIdle) || (state_q == LoadDone)) && (pending_q == '0)
-               && (stage_count_i == '0) && (loading_q == '0) && (ring_used_q == '0 || resident_q);
+  assign idle_o = ((state_q == LoadIdle) || (state_q == LoadDone)) && (land_used_q == '0)
+               && (slot_count_q == '0) && (ring_used_q == '0 || resident_q);
 
 endmodule

@@ -5,6 +5,8 @@ module gna_comb_sched
 #(
     parameter int unsigned Dim = ArrayDim,
     parameter int unsigned WeightIndexWidth = 11,
+    localparam int unsigned PosWidth = WeightIndexWidth + 2,
+    localparam int unsigned AdvanceWidth = $clog2(MaxReqBeats) + 1,
     localparam int unsigned CountWidth = $clog2(Dim + 1),
     localparam int unsigned ColBlockWidth = $clog2(MaxOutputs / Dim + 1)
 ) (
@@ -14,7 +16,7 @@ module gna_comb_sched
     // Pass geometry
     input  logic    [    FeatureWidth-1:0] features_i,
     input  logic    [   ColBlockWidth-1:0] col_blocks_i,
-    input  logic    [WeightIndexWidth-1:0] block_beats_i,
+    input  logic    [  WeightIndexWidth:0] block_beats_i,
     input  addr_t                          out_addr_i,
     input  logic    [                31:0] out_stride_i,
     input  addr_t                          out_bitmap_addr_i,
@@ -27,8 +29,10 @@ module gna_comb_sched
     // Readiness of parameters, weights, prefetch and write-back
     input  logic                           params_ready_i,
     input  logic                           resident_i,
-    input  logic    [   ColBlockWidth-1:0] blocks_ready_i,
-    output logic                           block_release_o,
+    input  logic    [        PosWidth-1:0] frontier_i,
+    input  logic    [    AdvanceWidth-1:0] advance_i,
+    output logic                           beat_release_o,
+    output logic                           weight_wait_o,
     input  logic                           row0_ready_i,
     input  logic    [                 6:0] row_credit_i,
     input  logic    [                 4:0] bitmap_credit_i,
@@ -111,7 +115,7 @@ module gna_comb_sched
   logic    [      CountWidth-1:0] count_q;
   addr_t                          col_addr_q;
   addr_t                          row_addr_q;
-  logic    [WeightIndexWidth-1:0] weight_base_q;
+  logic    [        PosWidth-1:0] weight_base_q;
 
   // Feed of the running group
   logic                           run_q;
@@ -119,13 +123,15 @@ module gna_comb_sched
   logic    [      CountWidth-1:0] run_count_q;
   logic    [   ColBlockWidth-1:0] run_col_block_q;
   logic                           run_release_q;
-  logic    [WeightIndexWidth-1:0] run_base_q;
+  logic    [        PosWidth-1:0] run_pos_q;
+  logic    [        PosWidth-1:0] ahead_q;
   logic    [    FeatureWidth-1:0] gap_q;
 
+  logic                           weight_ready;
+  logic                           step;
   logic                           last_step;
   logic                           group_last;
   logic                           block_last;
-  logic                           weights_ready;
   logic    [      CountWidth-1:0] first_count;
   logic    [      CountWidth-1:0] next_count;
   logic    [                 3:0] bitmap_beats;
@@ -133,13 +139,13 @@ module gna_comb_sched
   logic                           start;
   addr_t                          bitmap_addr_q;
 
-  assign last_step = run_q && (step_q == features_i - 1'b1);
+  // The weight row of the next step is written once the stream frontier is past its beat
+  assign weight_ready = !ahead_q[PosWidth-1] && (ahead_q != '0);
+  assign step = run_q && weight_ready;
+  assign last_step = step && (step_q == features_i - 1'b1);
   assign group_last = (remain_q == '0);
   assign block_last = (col_block_q + 1'b1) == col_blocks_i;
 
-  // A block released in this cycle is still counted by the loader
-  assign weights_ready = resident_i ? (blocks_ready_i > col_block_q)
-                                    : (blocks_ready_i > ColBlockWidth'(block_release_o));
   assign first_count = (vertices_q >= TileWidth'(Dim)) ? CountWidth'(Dim) : CountWidth'(vertices_q);
   assign next_count = (remain_q >= TileWidth'(Dim)) ? CountWidth'(Dim) : CountWidth'(remain_q);
 
@@ -147,7 +153,7 @@ module gna_comb_sched
   assign slot_span = (CountWidth + 1)'(bitmap_addr_q[5:3]) + (CountWidth + 1)'(count_q) - 1'b1;
   assign bitmap_beats = (bitmap_en_i && block_last) ? 4'(slot_span >> 3) + 1'b1 : '0;
 
-  assign start = (tile_state_q == TileRun) && params_ready_i && weights_ready && row0_ready_i
+  assign start = (tile_state_q == TileRun) && params_ready_i && row0_ready_i
               && (gap_q == '0) && (!run_q || last_step) && desc_room_i
               && (row_credit_i >= 7'(count_q)) && (bitmap_credit_i >= 5'(bitmap_beats));
 
@@ -207,7 +213,7 @@ module gna_comb_sched
           if (start) begin
             if (group_last && block_last) begin
               tile_state_q  <= TileIdle;
-              weight_base_q <= weight_base_q + block_beats_i;
+              weight_base_q <= weight_base_q + PosWidth'(block_beats_i);
             end else if (group_last) begin
               col_block_q   <= col_block_q + 1'b1;
               col_addr_q    <= col_addr_q + addr_t'(Dim);
@@ -216,7 +222,7 @@ module gna_comb_sched
               offset_q      <= '0;
               count_q       <= first_count;
               remain_q      <= vertices_q - TileWidth'(first_count);
-              weight_base_q <= weight_base_q + block_beats_i;
+              weight_base_q <= weight_base_q + PosWidth'(block_beats_i);
             end else begin
               offset_q   <= offset_q + TileWidth'(Dim);
               bitmap_addr_q <= bitmap_addr_q + addr_t'(8 * Dim);
@@ -239,7 +245,8 @@ module gna_comb_sched
       run_count_q     <= '0;
       run_col_block_q <= '0;
       run_release_q   <= 1'b0;
-      run_base_q      <= '0;
+      run_pos_q       <= '0;
+      ahead_q         <= '0;
       gap_q           <= '0;
     end else begin
       if (start) begin
@@ -248,15 +255,20 @@ module gna_comb_sched
         run_count_q <= count_q;
         run_col_block_q <= col_block_q;
         run_release_q <= group_last && !resident_i;
-        run_base_q <= weight_base_q;
+        run_pos_q <= weight_base_q;
+        ahead_q <= frontier_i + PosWidth'(advance_i) - weight_base_q;
         gap_q <= (features_i > FeatureWidth'(Dim)) ? features_i - 1'b1 : FeatureWidth'(Dim - 1);
       end else begin
         if (last_step) begin
           run_q <= 1'b0;
-        end else if (run_q) begin
+        end else if (step) begin
           step_q <= step_q + 1'b1;
         end
-        if (gap_q != '0) begin
+        if (step && step_q[0]) begin
+          run_pos_q <= run_pos_q + 1'b1;
+        end
+        ahead_q <= ahead_q + PosWidth'(advance_i) - PosWidth'(step && step_q[0]);
+        if ((gap_q != '0) && !weight_wait_o) begin
           gap_q <= gap_q - 1'b1;
         end
       end
@@ -276,16 +288,18 @@ module gna_comb_sched
   assign desc_last_block_o  = block_last;
   assign desc_tile_last_o   = group_last && block_last;
 
-  assign feed_valid_o       = run_q;
+  assign feed_valid_o       = step;
   assign feed_first_o       = (step_q == '0);
   assign feed_last_o        = last_step;
   assign feed_byte_o        = step_q[5:0];
   assign feed_count_o       = run_count_q;
-  assign weight_read_o      = run_q;
+  assign weight_read_o      = step;
   assign weight_half_o      = step_q[0];
-  assign weight_index_o     = run_base_q + WeightIndexWidth'(step_q >> 1);
+  assign weight_index_o     = run_pos_q[WeightIndexWidth-1:0];
 
-  assign block_release_o    = last_step && run_release_q;
+  // Release each beat once the last group of the tile has read both its rows
+  assign beat_release_o     = step && step_q[0] && run_release_q;
+  assign weight_wait_o      = run_q && !weight_ready;
   assign mark_o             = last_step;
   assign mark_col_block_o   = run_col_block_q;
 

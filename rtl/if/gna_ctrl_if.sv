@@ -41,6 +41,7 @@ interface gna_ctrl_if;
   logic             perf_wr_beat;
   logic             perf_array_en;
   logic             perf_mac;
+  logic             perf_weight_wait;
   logic             perf_win_hit;
   logic             perf_win_miss;
 
@@ -52,7 +53,7 @@ interface gna_ctrl_if;
       input mem_err_valid, mem_err_code, mem_err_client, mem_err_addr,
       input comb_tile_done,
       input perf_lanes_active, perf_rd_beat, perf_rd_client, perf_wr_beat,
-      input perf_array_en, perf_mac, perf_win_hit, perf_win_miss
+      input perf_array_en, perf_mac, perf_weight_wait, perf_win_hit, perf_win_miss
   );
 
   modport mem(
@@ -81,7 +82,7 @@ interface gna_ctrl_if;
 
   modport comb(
       input cfg, pass_start, stop, test_mode,
-      output comb_idle, comb_tile_done, perf_array_en, perf_mac
+      output comb_idle, comb_tile_done, perf_array_en, perf_mac, perf_weight_wait
   );
 
 endinterface
