@@ -8,4 +8,5 @@ rtl/gather/gna_gather_checker.sv
 rtl/simd/gna_simd_checker.sv
 rtl/abc/gna_abc_checker.sv
 rtl/comb/gna_comb_checker.sv
+rtl/comb/gna_comb_stream_checker.sv
 rtl/top/gna_top_checker.sv
