@@ -63,42 +63,42 @@ module gna_comb
       .LandBeats (LandBeats),
       .BurstSlots(BurstSlots)
   ) u_loader (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
-      .flush_i               (ctrl.stop),
-      .start_i               (ctrl.pass_start && array_mode),
-      .bias_en_i             (bias_en),
-      .features_i            (ctrl.cfg.features),
-      .outputs_i             (ctrl.cfg.outputs),
-      .tile_vertices_i       (ctrl.cfg.tile_vertices),
-      .count_i               (ctrl.cfg.count),
-      .weight_addr_i         (ctrl.cfg.weight_addr),
-      .bias_addr_i           (ctrl.cfg.bias_addr),
-      .scale_addr_i          (ctrl.cfg.scale_addr),
-      .req_valid_o           (mem_rd.req_valid),
-      .req_ready_i           (mem_rd.req_ready),
-      .req_addr_o            (mem_rd.req_addr),
-      .req_beats_m1_o        (mem_rd.req_beats_m1),
-      .req_tag_o             (mem_rd.req_tag),
-      .rsp_valid_i           (mem_rd.rsp_valid),
-      .rsp_tag_i             (mem_rd.rsp_tag),
-      .rsp_beat_i            (mem_rd.rsp_beat),
-      .param_write_o         (param_write),
-      .param_bias_o          (param_bias),
-      .param_index_o         (param_index),
-      .land_push_o           (land_push),
-      .land_slot_o           (land_slot),
-      .land_index_o          (land_index),
-      .written_i             (written),
-      .written_slot_i        (written_slot),
-      .resident_o            (resident),
-      .block_beats_o         (block_beats),
-      .col_blocks_o          (col_blocks),
-      .frontier_o            (frontier),
-      .advance_o             (advance),
-      .beat_release_i        (beat_release),
-      .params_ready_o        (params_ready),
-      .idle_o                (loader_idle)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (ctrl.stop),
+      .start_i        (ctrl.pass_start && array_mode),
+      .bias_en_i      (bias_en),
+      .features_i     (ctrl.cfg.features),
+      .outputs_i      (ctrl.cfg.outputs),
+      .tile_vertices_i(ctrl.cfg.tile_vertices),
+      .count_i        (ctrl.cfg.count),
+      .weight_addr_i  (ctrl.cfg.weight_addr),
+      .bias_addr_i    (ctrl.cfg.bias_addr),
+      .scale_addr_i   (ctrl.cfg.scale_addr),
+      .req_valid_o    (mem_rd.req_valid),
+      .req_ready_i    (mem_rd.req_ready),
+      .req_addr_o     (mem_rd.req_addr),
+      .req_beats_m1_o (mem_rd.req_beats_m1),
+      .req_tag_o      (mem_rd.req_tag),
+      .rsp_valid_i    (mem_rd.rsp_valid),
+      .rsp_tag_i      (mem_rd.rsp_tag),
+      .rsp_beat_i     (mem_rd.rsp_beat),
+      .param_write_o  (param_write),
+      .param_bias_o   (param_bias),
+      .param_index_o  (param_index),
+      .land_push_o    (land_push),
+      .land_slot_o    (land_slot),
+      .land_index_o   (land_index),
+      .written_i      (written),
+      .written_slot_i (written_slot),
+      .resident_o     (resident),
+      .block_beats_o  (block_beats),
+      .col_blocks_o   (col_blocks),
+      .frontier_o     (frontier),
+      .advance_o      (advance),
+      .beat_release_i (beat_release),
+      .params_ready_o (params_ready),
+      .idle_o         (loader_idle)
   );
 
   // Weight buffer
@@ -490,15 +490,15 @@ module gna_comb
   );
 
   // ABC port
-  assign abc.tile_ready    = bypass ? bypass_tile_ready : fetch_tile_ready;
-  assign abc.rd_valid      = bypass ? bypass_rd_valid : fetch_rd_valid;
-  assign abc.rd_addr       = bypass ? bypass_rd_addr : fetch_rd_addr;
-  assign abc.release_valid = bypass ? bypass_release : fetch_release;
+  assign abc.tile_ready        = bypass ? bypass_tile_ready : fetch_tile_ready;
+  assign abc.rd_valid          = bypass ? bypass_rd_valid : fetch_rd_valid;
+  assign abc.rd_addr           = bypass ? bypass_rd_addr : fetch_rd_addr;
+  assign abc.release_valid     = bypass ? bypass_release : fetch_release;
 
-  assign tile_held         = fetch_held || bypass_held;
+  assign tile_held             = fetch_held || bypass_held;
 
   assign ctrl.perf_weight_wait = weight_wait;
 
-  assign ctrl.comb_idle    = loader_idle && fetch_idle && sched_idle && out_idle && bypass_idle;
+  assign ctrl.comb_idle        = loader_idle && fetch_idle && sched_idle && out_idle && bypass_idle;
 
 endmodule

@@ -52,8 +52,8 @@ module gna_comb_loader
     output logic                            resident_o,
     output logic      [       IndexWidth:0] block_beats_o,
     output logic      [  ColBlockWidth-1:0] col_blocks_o,
-    output logic      [   PosWidth-1:0]     frontier_o,
-    output logic      [     SlotWidth:0]    advance_o,
+    output logic      [       PosWidth-1:0] frontier_o,
+    output logic      [        SlotWidth:0] advance_o,
     input  logic                            beat_release_i,
     output logic                            params_ready_o,
     output logic                            idle_o
@@ -75,40 +75,40 @@ module gna_comb_loader
   localparam int unsigned LandWidth = $clog2(LandBeats + 1);
   localparam int unsigned LengthWidth = $clog2(MaxReqBeats + 1);
 
-  load_state_e                            state_q;
+  load_state_e                                      state_q;
 
-  logic        [      ColBlockWidth-1:0]  col_blocks_q;
-  logic        [           IndexWidth:0]  block_beats_q;
-  logic        [                    6:0]  param_beats_q;
-  logic                                   resident_q;
-  logic        [                    6:0]  param_left_q;
-  logic        [      ParamIndexWidth:0]  param_sent_q;
-  logic        [                    7:0]  param_recv_q;
-  logic        [                    7:0]  param_total_q;
-  addr_t                                  addr_q;
-  logic        [           IndexWidth:0]  beat_q;
-  logic        [      ColBlockWidth-1:0]  load_block_q;
-  logic        [           PosWidth-1:0]  pos_q;
-  vertex_t                                remain_q;
-  logic        [         IndexWidth+1:0]  ring_used_q;
-  logic        [          LandWidth-1:0]  land_used_q;
+  logic        [ColBlockWidth-1:0]                  col_blocks_q;
+  logic        [     IndexWidth:0]                  block_beats_q;
+  logic        [              6:0]                  param_beats_q;
+  logic                                             resident_q;
+  logic        [              6:0]                  param_left_q;
+  logic        [ParamIndexWidth:0]                  param_sent_q;
+  logic        [              7:0]                  param_recv_q;
+  logic        [              7:0]                  param_total_q;
+  addr_t                                            addr_q;
+  logic        [     IndexWidth:0]                  beat_q;
+  logic        [ColBlockWidth-1:0]                  load_block_q;
+  logic        [     PosWidth-1:0]                  pos_q;
+  vertex_t                                          remain_q;
+  logic        [   IndexWidth+1:0]                  ring_used_q;
+  logic        [    LandWidth-1:0]                  land_used_q;
 
   // Bursts in issue order until every beat is in the weight buffer
-  logic        [         SlotWidth-1:0]   slot_head_q;
-  logic        [         SlotWidth-1:0]   slot_tail_q;
-  logic        [           SlotWidth:0]   slot_count_q;
-  logic        [        BurstSlots-1:0][LengthWidth-1:0] slot_length_q;
-  logic        [        BurstSlots-1:0][LengthWidth-1:0] slot_left_q;
-  logic        [           PosWidth-1:0]  frontier_q;
+  logic        [    SlotWidth-1:0]                  slot_head_q;
+  logic        [    SlotWidth-1:0]                  slot_tail_q;
+  logic        [      SlotWidth:0]                  slot_count_q;
+  logic        [   BurstSlots-1:0][LengthWidth-1:0] slot_length_q;
+  logic        [   BurstSlots-1:0][LengthWidth-1:0] slot_left_q;
+  logic        [     PosWidth-1:0]                  frontier_q;
 
-  logic        [                    4:0]  burst;
-  logic        [           IndexWidth:0]  block_left;
-  logic                                   weight_room;
-  logic                                   issue;
-  logic                                   weight_issue;
-  logic                                   slot_done;
-  logic                                   rsp_weight;
-  logic        [        MatrixWidth-1:0]  matrix_beats;
+  logic        [              4:0]                  burst;
+  logic        [     IndexWidth:0]                  block_left;
+  logic                                             weight_room;
+  logic                                             issue;
+  logic                                             weight_issue;
+  logic                                             slot_done;
+  logic                                             rsp_weight;
+  logic        [  MatrixWidth-1:0]                  matrix_beats;
 
   // Requests never exceed 16 beats and never cross a column block
   assign block_left = block_beats_q - beat_q;
@@ -231,14 +231,14 @@ module gna_comb_loader
   end
 
   // Land weight beats in arrival order, with their burst slot and ring index
-  assign rsp_weight   = rsp_valid_i && (rsp_tag_i[31:30] == KindWeight);
-  assign land_push_o  = rsp_weight;
-  assign land_slot_o  = rsp_tag_i[IndexWidth+:SlotWidth];
+  assign rsp_weight = rsp_valid_i && (rsp_tag_i[31:30] == KindWeight);
+  assign land_push_o = rsp_weight;
+  assign land_slot_o = rsp_tag_i[IndexWidth+:SlotWidth];
   assign land_index_o = rsp_tag_i[IndexWidth-1:0] + IndexWidth'(rsp_beat_i);
 
   // Parameter beats are written straight into their buffer
   assign param_write_o = rsp_valid_i && (rsp_tag_i[31:30] != KindWeight);
-  assign param_bias_o  = rsp_tag_i[31:30] == KindBias;
+  assign param_bias_o = rsp_tag_i[31:30] == KindBias;
   assign param_index_o = rsp_tag_i[ParamIndexWidth-1:0] + ParamIndexWidth'(rsp_beat_i);
 
   always_ff @(posedge clk_i) begin
@@ -290,8 +290,7 @@ module gna_comb_loader
       land_used_q <= '0;
       ring_used_q <= '0;
     end else begin
-      land_used_q <= land_used_q + (weight_issue ? LandWidth'(burst) : '0)
-                   - LandWidth'(written_i);
+      land_used_q <= land_used_q + (weight_issue ? LandWidth'(burst) : '0) - LandWidth'(written_i);
       ring_used_q <= ring_used_q + (weight_issue ? (IndexWidth + 2)'(burst) : '0)
                    - (IndexWidth + 2)'(beat_release_i);
     end

@@ -102,46 +102,51 @@ module gna_comb_sched
   assign tile_room_o = !tile_full;
 
   // Tile base address
-  addr_t                          mul_acc_q;
-  addr_t                          mul_cand_q;
-  vertex_t                        mul_plier_q;
-  addr_t                          bitmap_base_q;
-  logic    [       TileWidth-1:0] vertices_q;
+  addr_t                       mul_acc_q;
+  addr_t                       mul_cand_q;
+  vertex_t                     mul_plier_q;
+  addr_t                       bitmap_base_q;
+  logic    [    TileWidth-1:0] vertices_q;
 
   // Group walk
-  logic    [   ColBlockWidth-1:0] col_block_q;
-  logic    [       TileWidth-1:0] offset_q;
-  logic    [       TileWidth-1:0] remain_q;
-  logic    [      CountWidth-1:0] count_q;
-  addr_t                          col_addr_q;
-  addr_t                          row_addr_q;
-  logic    [        PosWidth-1:0] weight_base_q;
+  logic    [ColBlockWidth-1:0] col_block_q;
+  logic    [    TileWidth-1:0] offset_q;
+  logic    [    TileWidth-1:0] remain_q;
+  logic    [   CountWidth-1:0] count_q;
+  addr_t                       col_addr_q;
+  addr_t                       row_addr_q;
+  logic    [     PosWidth-1:0] weight_base_q;
 
   // Feed of the running group
-  logic                           run_q;
-  logic    [    FeatureWidth-1:0] step_q;
-  logic    [      CountWidth-1:0] run_count_q;
-  logic    [   ColBlockWidth-1:0] run_col_block_q;
-  logic                           run_release_q;
-  logic    [        PosWidth-1:0] run_pos_q;
-  logic    [        PosWidth-1:0] ahead_q;
-  logic    [    FeatureWidth-1:0] gap_q;
+  logic                        run_q;
+  logic    [ FeatureWidth-1:0] step_q;
+  logic    [   CountWidth-1:0] run_count_q;
+  logic    [ColBlockWidth-1:0] run_col_block_q;
+  logic                        run_release_q;
+  logic    [     PosWidth-1:0] run_pos_q;
+  logic    [     PosWidth-1:0] ahead_q;
+  logic                        ready_q;
+  logic    [ FeatureWidth-1:0] gap_q;
 
-  logic                           weight_ready;
-  logic                           step;
-  logic                           last_step;
-  logic                           group_last;
-  logic                           block_last;
-  logic    [      CountWidth-1:0] first_count;
-  logic    [      CountWidth-1:0] next_count;
-  logic    [                 3:0] bitmap_beats;
-  logic    [        CountWidth:0] slot_span;
-  logic                           start;
-  addr_t                          bitmap_addr_q;
+  logic    [     PosWidth-1:0] start_ahead;
+  logic    [     PosWidth-1:0] step_ahead;
+  logic                        step;
+  logic                        last_step;
+  logic                        group_last;
+  logic                        block_last;
+  logic    [   CountWidth-1:0] first_count;
+  logic    [   CountWidth-1:0] next_count;
+  logic    [              3:0] bitmap_beats;
+  logic    [     CountWidth:0] slot_span;
+  logic                        start;
+  addr_t                       bitmap_addr_q;
 
-  // The weight row of the next step is written once the stream frontier is past its beat
-  assign weight_ready = !ahead_q[PosWidth-1] && (ahead_q != '0);
-  assign step = run_q && weight_ready;
+  // Count the written beats ahead of the next step, for a new group and for the running one.
+  // The row of the next step is ready once the count is positive, which is kept in a register
+  // so that the weight buffer's read enable does not wait for the count.
+  assign start_ahead = frontier_i + PosWidth'(advance_i) - weight_base_q;
+  assign step_ahead = ahead_q + PosWidth'(advance_i) - PosWidth'(step && step_q[0]);
+  assign step = run_q && ready_q;
   assign last_step = step && (step_q == features_i - 1'b1);
   assign group_last = (remain_q == '0);
   assign block_last = (col_block_q + 1'b1) == col_blocks_i;
@@ -247,6 +252,7 @@ module gna_comb_sched
       run_release_q   <= 1'b0;
       run_pos_q       <= '0;
       ahead_q         <= '0;
+      ready_q         <= 1'b0;
       gap_q           <= '0;
     end else begin
       if (start) begin
@@ -256,7 +262,8 @@ module gna_comb_sched
         run_col_block_q <= col_block_q;
         run_release_q <= group_last && !resident_i;
         run_pos_q <= weight_base_q;
-        ahead_q <= frontier_i + PosWidth'(advance_i) - weight_base_q;
+        ahead_q <= start_ahead;
+        ready_q <= !start_ahead[PosWidth-1] && (start_ahead != '0);
         gap_q <= (features_i > FeatureWidth'(Dim)) ? features_i - 1'b1 : FeatureWidth'(Dim - 1);
       end else begin
         if (last_step) begin
@@ -267,7 +274,8 @@ module gna_comb_sched
         if (step && step_q[0]) begin
           run_pos_q <= run_pos_q + 1'b1;
         end
-        ahead_q <= ahead_q + PosWidth'(advance_i) - PosWidth'(step && step_q[0]);
+        ahead_q <= step_ahead;
+        ready_q <= !step_ahead[PosWidth-1] && (step_ahead != '0);
         if ((gap_q != '0) && !weight_wait_o) begin
           gap_q <= gap_q - 1'b1;
         end
@@ -299,7 +307,7 @@ module gna_comb_sched
 
   // Release each beat once the last group of the tile has read both its rows
   assign beat_release_o     = step && step_q[0] && run_release_q;
-  assign weight_wait_o      = run_q && !weight_ready;
+  assign weight_wait_o      = run_q && !ready_q;
   assign mark_o             = last_step;
   assign mark_col_block_o   = run_col_block_q;
 

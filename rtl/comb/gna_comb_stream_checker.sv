@@ -10,22 +10,22 @@ module gna_comb_stream_checker #(
     localparam int unsigned LandWidth = $clog2(LandBeats + 1),
     localparam int unsigned LengthWidth = 5
 ) (
-    input logic                                          clk_i,
-    input logic                                          rst_ni,
-    input logic                                          flush_i,
-    input logic                                          start_i,
-    input logic                                          resident_q,
-    input logic                                          weight_issue,
-    input logic                                          written_i,
-    input logic      [  SlotWidth-1:0]                   written_slot_i,
-    input logic                                          beat_release_i,
-    input logic      [IndexWidth+1:0]                    ring_used_q,
-    input logic      [  LandWidth-1:0]                   land_used_q,
-    input logic      [    SlotWidth:0]                   slot_count_q,
-    input logic      [  SlotWidth-1:0]                   slot_head_q,
-    input logic      [ BurstSlots-1:0][LengthWidth-1:0] slot_left_q,
-    input logic      [   PosWidth-1:0]                   pos_q,
-    input logic      [   PosWidth-1:0]                   frontier_q
+    input logic                                   clk_i,
+    input logic                                   rst_ni,
+    input logic                                   flush_i,
+    input logic                                   start_i,
+    input logic                                   resident_q,
+    input logic                                   weight_issue,
+    input logic                                   written_i,
+    input logic [ SlotWidth-1:0]                  written_slot_i,
+    input logic                                   beat_release_i,
+    input logic [IndexWidth+1:0]                  ring_used_q,
+    input logic [ LandWidth-1:0]                  land_used_q,
+    input logic [   SlotWidth:0]                  slot_count_q,
+    input logic [ SlotWidth-1:0]                  slot_head_q,
+    input logic [BurstSlots-1:0][LengthWidth-1:0] slot_left_q,
+    input logic [  PosWidth-1:0]                  pos_q,
+    input logic [  PosWidth-1:0]                  frontier_q
 );
 
   default clocking cb @(posedge clk_i);
@@ -33,7 +33,7 @@ module gna_comb_stream_checker #(
   default disable iff (rst_ni !== 1'b1 || flush_i || start_i);
 
   logic [SlotWidth-1:0] written_age;
-  logic [PosWidth-1:0]  behind;
+  logic [ PosWidth-1:0] behind;
 
   assign written_age = written_slot_i - slot_head_q;
   assign behind      = pos_q - frontier_q;
@@ -59,8 +59,8 @@ module gna_comb_stream_checker #(
   written_open_slot :
   assert property (written_i |-> ((SlotWidth + 1)'(written_age) < slot_count_q)
                                  && (slot_left_q[written_slot_i] != '0))
-  else $error("gna_comb: weight beat written for burst slot %0d, which expects none",
-              written_slot_i);
+  else
+    $error("gna_comb: weight beat written for burst slot %0d, which expects none", written_slot_i);
 
   // Only beats held in the ring are released, and never while resident
   release_held :
@@ -78,6 +78,4 @@ bind gna_comb_loader gna_comb_stream_checker #(
     .RingBeats (RingBeats),
     .LandBeats (LandBeats),
     .BurstSlots(BurstSlots)
-) u_stream_checker (
-    .*
-);
+) u_stream_checker (.*);

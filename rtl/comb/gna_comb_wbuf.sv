@@ -11,20 +11,20 @@ module gna_comb_wbuf
     localparam int unsigned SlotWidth = $clog2(BurstSlots),
     localparam int unsigned WordWidth = 8 * Dim
 ) (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  logic                  flush_i,
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   flush_i,
     // Beats from memory, in arrival order
-    input  logic                  push_i,
-    input  logic  [SlotWidth-1:0] push_slot_i,
+    input  logic                   push_i,
+    input  logic  [ SlotWidth-1:0] push_slot_i,
     input  logic  [IndexWidth-1:0] push_index_i,
-    input  beat_t                 push_data_i,
+    input  beat_t                  push_data_i,
     // Beats written into the weight buffer
-    output logic                  written_o,
-    output logic  [SlotWidth-1:0] written_slot_o,
+    output logic                   written_o,
+    output logic  [ SlotWidth-1:0] written_slot_o,
     // Array reads, one word per cycle
-    input  logic                  read_i,
-    input  logic                  read_half_i,
+    input  logic                   read_i,
+    input  logic                   read_half_i,
     input  logic  [IndexWidth-1:0] read_index_i,
     output logic  [ WordWidth-1:0] read_data_o
 );
@@ -32,20 +32,20 @@ module gna_comb_wbuf
   localparam int unsigned LandAddrWidth = $clog2(LandBeats);
   localparam int unsigned EntryWidth = SlotWidth + IndexWidth + BeatWidth;
 
-  logic  [ LandAddrWidth:0]                land_write_q;
-  logic  [ LandAddrWidth:0]                land_read_q;
-  logic                                    land_stored;
-  logic                                    land_read;
-  logic                                    head_valid_q;
-  logic                                    head_pop;
-  logic  [     SlotWidth-1:0]              head_slot;
-  logic  [    IndexWidth-1:0]              head_index;
-  beat_t                                   head_data;
-  logic  [               1:0]              done_q;
-  logic  [               1:0]              write;
-  logic  [               1:0]              half_done;
-  logic                                    read_half_q;
-  logic  [               1:0][WordWidth-1:0] rdata;
+  logic  [LandAddrWidth:0]                land_write_q;
+  logic  [LandAddrWidth:0]                land_read_q;
+  logic                                   land_stored;
+  logic                                   land_read;
+  logic                                   head_valid_q;
+  logic                                   head_pop;
+  logic  [  SlotWidth-1:0]                head_slot;
+  logic  [ IndexWidth-1:0]                head_index;
+  beat_t                                  head_data;
+  logic  [            1:0]                done_q;
+  logic  [            1:0]                write;
+  logic  [            1:0]                half_done;
+  logic                                   read_half_q;
+  logic  [            1:0][WordWidth-1:0] rdata;
 
   // Landing buffer. Reservations in the loader keep it from overflowing, so a
   // read never addresses the word being written: the pointers are equal only
