@@ -99,6 +99,7 @@ module gna_comb_loader
   logic        [      SlotWidth:0]                  slot_count_q;
   logic        [   BurstSlots-1:0][LengthWidth-1:0] slot_length_q;
   logic        [   BurstSlots-1:0][LengthWidth-1:0] slot_left_q;
+  logic        [      SlotWidth:0]                  advance_q;
   logic        [     PosWidth-1:0]                  frontier_q;
 
   logic        [              4:0]                  burst;
@@ -174,6 +175,7 @@ module gna_comb_loader
       block_beats_q <= (IndexWidth + 1)'(features_i >> 1);
       param_beats_q <= 7'(outputs_i >> 4);
       param_total_q <= bias_en_i ? 8'(outputs_i >> 3) : 8'(outputs_i >> 4);
+      pos_q         <= '0;
     end else begin
       case (state_q)
         LoadSetup: begin
@@ -250,15 +252,15 @@ module gna_comb_loader
   end
 
   // Retire bursts in issue order once all their beats are written, which moves
-  // the frontier of the weight stream past them
+  // the frontier of the weight stream past them one cycle later
   assign slot_done = (slot_count_q != '0) && (slot_left_q[slot_head_q] == '0);
-  assign advance_o = slot_done ? (SlotWidth + 1)'(slot_length_q[slot_head_q]) : '0;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i || start_i) begin
       slot_head_q  <= '0;
       slot_tail_q  <= '0;
       slot_count_q <= '0;
+      advance_q    <= '0;
       frontier_q   <= '0;
     end else begin
       if (weight_issue) begin
@@ -268,7 +270,8 @@ module gna_comb_loader
         slot_head_q <= slot_head_q + 1'b1;
       end
       slot_count_q <= slot_count_q + (SlotWidth + 1)'(weight_issue) - (SlotWidth + 1)'(slot_done);
-      frontier_q   <= frontier_q + PosWidth'(advance_o);
+      advance_q    <= slot_done ? (SlotWidth + 1)'(slot_length_q[slot_head_q]) : '0;
+      frontier_q   <= frontier_q + PosWidth'(advance_q);
     end
   end
 
@@ -300,6 +303,7 @@ module gna_comb_loader
   assign block_beats_o = block_beats_q;
   assign col_blocks_o = col_blocks_q;
   assign frontier_o = frontier_q;
+  assign advance_o = advance_q;
   assign params_ready_o = (state_q == LoadWeight || state_q == LoadDone)
                        && (param_recv_q == param_total_q);
   assign idle_o = ((state_q == LoadIdle) || (state_q == LoadDone)) && (land_used_q == '0)
