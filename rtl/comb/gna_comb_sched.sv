@@ -276,6 +276,8 @@ module gna_comb_sched
         end
         ahead_q <= step_ahead;
         ready_q <= !step_ahead[PosWidth-1] && (step_ahead != '0);
+        // Hold the gap while the group waits for weights, so that groups still finish
+        // far enough apart for the column result buses
         if ((gap_q != '0) && !weight_wait_o) begin
           gap_q <= gap_q - 1'b1;
         end
