@@ -86,7 +86,8 @@ module gna_comb_loader
   logic        [              7:0]                  param_recv_q;
   logic        [              7:0]                  param_total_q;
   addr_t                                            addr_q;
-  logic        [     IndexWidth:0]                  beat_q;
+  logic        [     IndexWidth:0]                  left_q;
+  logic        [    TileWidth-1:0]                  tile_vertices_q;
   logic        [ColBlockWidth-1:0]                  load_block_q;
   logic        [     PosWidth-1:0]                  pos_q;
   vertex_t                                          remain_q;
@@ -103,7 +104,6 @@ module gna_comb_loader
   logic        [     PosWidth-1:0]                  frontier_q;
 
   logic        [              4:0]                  burst;
-  logic        [     IndexWidth:0]                  block_left;
   logic                                             weight_room;
   logic                                             issue;
   logic                                             weight_issue;
@@ -112,15 +112,14 @@ module gna_comb_loader
   logic        [  MatrixWidth-1:0]                  matrix_beats;
 
   // Requests never exceed 16 beats and never cross a column block
-  assign block_left = block_beats_q - beat_q;
   always_comb begin
     burst = 5'd16;
     if ((state_q == LoadScale) || (state_q == LoadBias)) begin
       if (param_left_q < 7'd16) begin
         burst = 5'(param_left_q);
       end
-    end else if (block_left < (IndexWidth + 1)'(16)) begin
-      burst = 5'(block_left);
+    end else if (left_q < (IndexWidth + 1)'(16)) begin
+      burst = 5'(left_q);
     end
   end
 
@@ -156,26 +155,28 @@ module gna_comb_loader
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin
-      state_q       <= LoadIdle;
-      col_blocks_q  <= '0;
-      block_beats_q <= '0;
-      param_beats_q <= '0;
-      resident_q    <= 1'b0;
-      param_left_q  <= '0;
-      param_sent_q  <= '0;
-      param_total_q <= '0;
-      addr_q        <= '0;
-      beat_q        <= '0;
-      load_block_q  <= '0;
-      pos_q         <= '0;
-      remain_q      <= '0;
+      state_q         <= LoadIdle;
+      col_blocks_q    <= '0;
+      block_beats_q   <= '0;
+      param_beats_q   <= '0;
+      resident_q      <= 1'b0;
+      param_left_q    <= '0;
+      param_sent_q    <= '0;
+      param_total_q   <= '0;
+      addr_q          <= '0;
+      left_q          <= '0;
+      tile_vertices_q <= '0;
+      load_block_q    <= '0;
+      pos_q           <= '0;
+      remain_q        <= '0;
     end else if (start_i) begin
-      state_q       <= LoadSetup;
-      col_blocks_q  <= ColBlockWidth'((outputs_i + (OutputWidth + 1)'(Dim - 1)) >> $clog2(Dim));
-      block_beats_q <= (IndexWidth + 1)'(features_i >> 1);
-      param_beats_q <= 7'(outputs_i >> 4);
-      param_total_q <= bias_en_i ? 8'(outputs_i >> 3) : 8'(outputs_i >> 4);
-      pos_q         <= '0;
+      state_q         <= LoadSetup;
+      col_blocks_q    <= ColBlockWidth'((outputs_i + (OutputWidth + 1)'(Dim - 1)) >> $clog2(Dim));
+      block_beats_q   <= (IndexWidth + 1)'(features_i >> 1);
+      param_beats_q   <= 7'(outputs_i >> 4);
+      param_total_q   <= bias_en_i ? 8'(outputs_i >> 3) : 8'(outputs_i >> 4);
+      pos_q           <= '0;
+      tile_vertices_q <= tile_vertices_i;
     end else begin
       case (state_q)
         LoadSetup: begin
@@ -200,7 +201,7 @@ module gna_comb_loader
               end else begin
                 state_q      <= LoadWeight;
                 addr_q       <= weight_addr_i;
-                beat_q       <= '0;
+                left_q       <= block_beats_q;
                 load_block_q <= '0;
                 pos_q        <= '0;
               end
@@ -211,17 +212,17 @@ module gna_comb_loader
           if (issue) begin
             pos_q  <= pos_q + PosWidth'(burst);
             addr_q <= addr_q + (addr_t'(burst) << 6);
-            beat_q <= beat_q + (IndexWidth + 1)'(burst);
-            if (block_left == (IndexWidth + 1)'(burst)) begin
-              beat_q       <= '0;
+            left_q <= left_q - (IndexWidth + 1)'(burst);
+            if (left_q == (IndexWidth + 1)'(burst)) begin
+              left_q       <= block_beats_q;
               load_block_q <= load_block_q + 1'b1;
               if ((load_block_q + 1'b1) == col_blocks_q) begin
                 load_block_q <= '0;
                 addr_q       <= weight_addr_i;
-                if (resident_q || (remain_q <= vertex_t'(tile_vertices_i))) begin
+                if (resident_q || (remain_q <= vertex_t'(tile_vertices_q))) begin
                   state_q <= LoadDone;
                 end else begin
-                  remain_q <= remain_q - vertex_t'(tile_vertices_i);
+                  remain_q <= remain_q - vertex_t'(tile_vertices_q);
                 end
               end
             end

@@ -106,6 +106,8 @@ module gna_comb_sched
   addr_t                       mul_cand_q;
   vertex_t                     mul_plier_q;
   addr_t                       bitmap_base_q;
+  vertex_t                     bitmap_first_q;
+  addr_t                       group_stride_q;
   logic    [    TileWidth-1:0] vertices_q;
 
   // Group walk
@@ -166,30 +168,34 @@ module gna_comb_sched
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin
-      tile_state_q  <= TileIdle;
-      mul_acc_q     <= '0;
-      mul_cand_q    <= '0;
-      mul_plier_q   <= '0;
-      bitmap_base_q <= '0;
-      bitmap_addr_q <= '0;
-      vertices_q    <= '0;
-      col_block_q   <= '0;
-      offset_q      <= '0;
-      remain_q      <= '0;
-      count_q       <= '0;
-      col_addr_q    <= '0;
-      row_addr_q    <= '0;
-      weight_base_q <= '0;
+      tile_state_q   <= TileIdle;
+      mul_acc_q      <= '0;
+      mul_cand_q     <= '0;
+      mul_plier_q    <= '0;
+      bitmap_base_q  <= '0;
+      bitmap_first_q <= '0;
+      group_stride_q <= '0;
+      bitmap_addr_q  <= '0;
+      vertices_q     <= '0;
+      col_block_q    <= '0;
+      offset_q       <= '0;
+      remain_q       <= '0;
+      count_q        <= '0;
+      col_addr_q     <= '0;
+      row_addr_q     <= '0;
+      weight_base_q  <= '0;
     end else begin
       case (tile_state_q)
         TileIdle: begin
           if (!tile_empty) begin
-            tile_state_q  <= TileBase;
-            mul_acc_q     <= out_addr_i;
-            mul_cand_q    <= addr_t'(out_stride_i);
-            mul_plier_q   <= head_first;
-            bitmap_base_q <= out_bitmap_addr_i + addr_t'({head_first, 3'b000});
-            vertices_q    <= head_vertices;
+            tile_state_q   <= TileBase;
+            mul_acc_q      <= out_addr_i;
+            mul_cand_q     <= addr_t'(out_stride_i);
+            mul_plier_q    <= head_first;
+            bitmap_base_q  <= out_bitmap_addr_i;
+            bitmap_first_q <= head_first;
+            group_stride_q <= addr_t'(out_stride_i) << $clog2(Dim);
+            vertices_q     <= head_vertices;
           end
         end
         // Multiply the first vertex by the stride, one bit per cycle
@@ -198,7 +204,8 @@ module gna_comb_sched
             tile_state_q  <= TileRun;
             col_addr_q    <= mul_acc_q;
             row_addr_q    <= mul_acc_q;
-            bitmap_addr_q <= bitmap_base_q;
+            bitmap_base_q <= bitmap_base_q + addr_t'({bitmap_first_q, 3'b000});
+            bitmap_addr_q <= bitmap_base_q + addr_t'({bitmap_first_q, 3'b000});
             col_block_q   <= '0;
             offset_q      <= '0;
             count_q       <= first_count;
@@ -231,7 +238,7 @@ module gna_comb_sched
             end else begin
               offset_q   <= offset_q + TileWidth'(Dim);
               bitmap_addr_q <= bitmap_addr_q + addr_t'(8 * Dim);
-              row_addr_q <= row_addr_q + (addr_t'(out_stride_i) << $clog2(Dim));
+              row_addr_q <= row_addr_q + group_stride_q;
               count_q    <= next_count;
               remain_q   <= remain_q - TileWidth'(next_count);
             end
