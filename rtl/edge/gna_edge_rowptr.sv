@@ -79,8 +79,7 @@ module gna_edge_rowptr
   logic [ReqBeatsWidth:0] burst;
   logic issue;
   logic room_q;
-  logic [Depth-1:0] filled_q;
-  logic [SlotWidth-1:0] rsp_offset;
+  logic [Depth-1:0] filled;
 
   // Word walk
   logic loaded_q;
@@ -229,23 +228,21 @@ module gna_edge_rowptr
     end
   end
 
-  // Track filled slots
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || clear) begin
-      filled_q <= '0;
-    end else begin
-      for (int unsigned i = 0; i < Depth; i++) begin
-        if (rsp_valid_i && (rsp_slot_i == SlotWidth'(i))) begin
-          filled_q[i] <= 1'b1;
-        end else if (load && (read_ptr_q[SlotWidth-1:0] == SlotWidth'(i))) begin
-          filled_q[i] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign rsp_offset = rsp_slot_i - read_ptr_q[SlotWidth-1:0];
-  assign rsp_expected_o = (PtrWidth'(rsp_offset) < used) && !filled_q[rsp_slot_i];
+  // Track filled slots, emptying each as its beat is loaded
+  gna_edge_slots #(
+      .Depth(Depth)
+  ) u_slots (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear),
+      .head_ptr_i    (read_ptr_q),
+      .tail_ptr_i    (alloc_ptr_q),
+      .release_i     (load),
+      .rsp_valid_i   (rsp_valid_i),
+      .rsp_slot_i    (rsp_slot_i),
+      .rsp_expected_o(rsp_expected_o),
+      .filled_o      (filled)
+  );
 
   gna_ram_1r1w #(
       .Depth(Depth),
@@ -265,7 +262,7 @@ module gna_edge_rowptr
   assign consume = (state_q == RowStream) && loaded_q && (words_left_q != '0) && !stopped &&
       (!picked_q || take);
   assign consume_last = consume && ((word_q == 4'(WordsPerBeat - 1)) || (words_left_q == 1));
-  assign load = (!loaded_q || consume_last) && filled_q[read_ptr_q[SlotWidth-1:0]] && !stopped;
+  assign load = (!loaded_q || consume_last) && filled[read_ptr_q[SlotWidth-1:0]] && !stopped;
 
   // Count the words of the walk
   always_ff @(posedge clk_i) begin

@@ -47,7 +47,8 @@ module gna_edge_stream
   logic [PtrWidth-1:0] release_ptr_q;
   logic [PtrWidth-1:0] used;
   logic room;
-  logic [Depth-1:0] filled_q;
+  logic release_slot;
+  logic [Depth-1:0] filled;
 
   logic last_valid_q;
   logic [BeatAddrWidth-1:0] last_beat_q;
@@ -69,7 +70,6 @@ module gna_edge_stream
   logic fifo_full;
   logic fifo_empty;
   logic [2:0] unused_count;
-  logic [SlotWidth-1:0] rsp_offset;
 
   assign used = alloc_ptr_q - release_ptr_q;
   assign room = (used != PtrWidth'(Depth));
@@ -151,32 +151,32 @@ module gna_edge_stream
   assign req_beats_m1_o = pop_data[SlotWidth+:ReqBeatsWidth];
   assign req_slot_o = pop_data[SlotWidth-1:0];
 
-  // Track filled slots
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || clear_i) begin
-      filled_q <= '0;
-    end else begin
-      for (int unsigned i = 0; i < Depth; i++) begin
-        if (rsp_valid_i && (rsp_slot_i == SlotWidth'(i))) begin
-          filled_q[i] <= 1'b1;
-        end else if (allocate && (alloc_ptr_q[SlotWidth-1:0] == SlotWidth'(i))) begin
-          filled_q[i] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign rsp_offset = rsp_slot_i - release_ptr_q[SlotWidth-1:0];
-  assign rsp_expected_o = (PtrWidth'(rsp_offset) < used) && !filled_q[rsp_slot_i];
-
   // Free every slot before the one being read
+  assign release_slot = read_i && (read_slot_i != release_ptr_q[SlotWidth-1:0]);
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin
       release_ptr_q <= '0;
-    end else if (read_i && (read_slot_i != release_ptr_q[SlotWidth-1:0])) begin
+    end else if (release_slot) begin
       release_ptr_q <= release_ptr_q + 1'b1;
     end
   end
+
+  // Track filled slots, emptying each as it is freed
+  gna_edge_slots #(
+      .Depth(Depth)
+  ) u_slots (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .head_ptr_i    (release_ptr_q),
+      .tail_ptr_i    (alloc_ptr_q),
+      .release_i     (release_slot),
+      .rsp_valid_i   (rsp_valid_i),
+      .rsp_slot_i    (rsp_slot_i),
+      .rsp_expected_o(rsp_expected_o),
+      .filled_o      (filled)
+  );
 
   gna_ram_1r1w #(
       .Depth(Depth),
@@ -191,7 +191,7 @@ module gna_edge_stream
       .rdata_o(read_data_o)
   );
 
-  assign query_filled_o = filled_q[query_slot_i];
+  assign query_filled_o = filled[query_slot_i];
   assign busy_o = pending_q || !fifo_empty;
 
 endmodule
