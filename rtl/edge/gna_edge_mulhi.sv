@@ -9,9 +9,10 @@ module gna_edge_mulhi (
 );
 
   localparam int unsigned Bytes = 4;
+  localparam int unsigned Nibbles = 2 * Bytes;
   localparam int unsigned Columns = 2 * Bytes - 1;
 
-  logic [Bytes-1:0][Bytes-1:0][15:0] product_q;
+  logic [Bytes-1:0][Nibbles-1:0][11:0] product_q;
   logic [Columns-1:0][17:0] column;
   logic [Columns-1:0][17:0] column_q;
   logic [33:0] low_sum;
@@ -23,23 +24,24 @@ module gna_edge_mulhi (
   logic [11:0] unused_total;
   logic [31:0] high_q;
 
-  // Form the 8x8 partial products
+  // Form the 8x4 partial products. The operand bits already drive many gates each, so
+  // the 8x8 products of one cycle did not fit behind that load.
   always_ff @(posedge clk_i) begin
     if (enable_i) begin
       for (int unsigned i = 0; i < Bytes; i++) begin
-        for (int unsigned j = 0; j < Bytes; j++) begin
-          product_q[i][j] <= a_i[8*i+:8] * b_i[8*j+:8];
+        for (int unsigned k = 0; k < Nibbles; k++) begin
+          product_q[i][k] <= a_i[8*i+:8] * b_i[4*k+:4];
         end
       end
     end
   end
 
-  // Add the products of equal weight
+  // Add the products of equal byte weight
   always_comb begin
     column = '0;
     for (int unsigned i = 0; i < Bytes; i++) begin
-      for (int unsigned j = 0; j < Bytes; j++) begin
-        column[i+j] = column[i+j] + 18'(product_q[i][j]);
+      for (int unsigned k = 0; k < Nibbles; k++) begin
+        column[i+k/2] = column[i+k/2] + (18'(product_q[i][k]) << (4 * (k % 2)));
       end
     end
   end

@@ -43,12 +43,24 @@ module gna_edge_sampler
     logic [31:0]            position;
   } lane_t;
 
+  // Add the halves apart and pick the upper sum by the lower carry. Synthesis builds a
+  // 32-bit add as one ripple chain, which leaves no room for the logic around it.
+  function automatic logic [31:0] add_split(input logic [31:0] a, input logic [31:0] b);
+    logic [16:0] low;
+    logic [15:0] high_zero;
+    logic [15:0] high_one;
+    low = {1'b0, a[15:0]} + {1'b0, b[15:0]};
+    high_zero = a[31:16] + b[31:16];
+    high_one = a[31:16] + b[31:16] + 16'd1;
+    return {low[16] ? high_one : high_zero, low[15:0]};
+  endfunction
+
   // One round of the ARX hash, returning {x, y}
   function automatic logic [63:0] arx_round(input logic [31:0] x, input logic [31:0] y,
                                             input logic [31:0] constant);
     logic [31:0] x_next;
     logic [31:0] y_next;
-    x_next = ({x[7:0], x[31:8]} + y) ^ constant;
+    x_next = add_split({x[7:0], x[31:8]}, y) ^ constant;
     y_next = {y[28:0], y[31:29]} ^ x_next;
     return {x_next, y_next};
   endfunction
@@ -209,13 +221,14 @@ module gna_edge_sampler
   always_ff @(posedge clk_i) begin
     if (advance) begin
       lane_q[3] <= lane_q[2];
-      lane_q[3].position <= lane_q[2].position + start2_q;
+      lane_q[3].position <= add_split(lane_q[2].position, start2_q);
       {x3_q, y3_q} <= round2;
       length3_q <= high2_q - low2_q;
     end
   end
 
-  // Finish the hash
+  // Finish the hash. The length of a lane that is not strided is taken as zero, so that
+  // its offset is zero without a select at the end.
   assign round3 = arx_round(x3_q, y3_q, RoundConstant[3]);
   assign unused_round3_x = round3[63:32];
 
@@ -223,7 +236,7 @@ module gna_edge_sampler
     if (advance) begin
       lane_q[4] <= lane_q[3];
       hash4_q   <= round3[31:0];
-      length4_q <= length3_q;
+      length4_q <= lane_q[3].strided ? length3_q : 32'd0;
     end
   end
 
@@ -249,7 +262,7 @@ module gna_edge_sampler
   always_ff @(posedge clk_i) begin
     if (advance) begin
       lane_q[9] <= lane_q[8];
-      lane_q[9].position <= lane_q[8].position + (lane_q[8].strided ? offset : 32'd0);
+      lane_q[9].position <= add_split(lane_q[8].position, offset);
     end
   end
 
