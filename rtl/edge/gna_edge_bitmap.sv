@@ -82,6 +82,11 @@ module gna_edge_bitmap
   logic [SetWidth-1:0] set;
   logic [TagWidth-1:0] tag;
   logic lookup;
+  logic forward;
+  logic line_valid;
+  logic line_pending;
+  logic [TagWidth-1:0] line_tag;
+  logic [FillWidth-1:0] line_fill;
   logic match;
   logic hit;
   logic hit_pending;
@@ -132,6 +137,8 @@ module gna_edge_bitmap
   logic [LineWidth-1:0] r5_line_q;
   logic [FillWidth-1:0] r5_fill_slot_q;
   logic [2:0] r5_word_q;
+  logic [SetWidth-1:0] r5_set;
+  logic [TagWidth-1:0] r5_tag;
 
   // Register the lookup
   always_ff @(posedge clk_i) begin
@@ -160,9 +167,17 @@ module gna_edge_bitmap
   assign set = line[SetWidth-1:0];
   assign tag = line[LineWidth-1:SetWidth];
   assign lookup = r4_valid_q && skip_en_i && !r4_error_q;
-  assign match = (line_tag_q[set] == tag);
-  assign hit = line_valid_q[set] && match;
-  assign hit_pending = line_pending_q[set] && match;
+
+  // Take the state of a set that the previous lookup retagged from that lookup, whose
+  // update lands a cycle late to keep the tag compare off the line state's write enables
+  assign forward = r5_allocate_q && (r5_set == set);
+  assign line_valid = !forward && line_valid_q[set];
+  assign line_pending = forward || line_pending_q[set];
+  assign line_tag = forward ? r5_tag : line_tag_q[set];
+  assign line_fill = forward ? r5_fill_slot_q : line_fill_q[set];
+  assign match = (line_tag == tag);
+  assign hit = line_valid && match;
+  assign hit_pending = line_pending && match;
   assign miss = lookup && !hit && !hit_pending;
 
   // Hold every lookup while no fill could start. The tag compare is kept off this path because
@@ -174,7 +189,7 @@ module gna_edge_bitmap
   assign r4_fire = r4_valid_q && move_o;
   assign allocate = r4_fire && miss;
   assign r5_reference = r5_valid_q && r5_fill_q;
-  assign reference_slot = miss ? fill_alloc_q[FillWidth-1:0] : line_fill_q[set];
+  assign reference_slot = miss ? fill_alloc_q[FillWidth-1:0] : line_fill;
 
   assign err_valid_o = r4_fire && r4_error_q;
   assign err_addr_o = r4_error_addr_q;
@@ -217,8 +232,15 @@ module gna_edge_bitmap
     end
   end
 
+  // Drop a returning line whose set is being retagged in the same cycle, as it would have
+  // been retagged already had its update not been delayed
   assign fill_line = install_valid_q && line_pending_q[install_set_q] &&
-      (line_fill_q[install_set_q] == install_slot_q);
+      (line_fill_q[install_set_q] == install_slot_q) &&
+      !(r5_allocate_q && (r5_set == install_set_q));
+
+  // Retag a set a cycle after its miss
+  assign r5_set = r5_line_q[SetWidth-1:0];
+  assign r5_tag = r5_line_q[LineWidth-1:SetWidth];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin
@@ -229,17 +251,17 @@ module gna_edge_bitmap
         line_valid_q[install_set_q]   <= 1'b1;
         line_pending_q[install_set_q] <= 1'b0;
       end
-      if (allocate) begin
-        line_valid_q[set]   <= 1'b0;
-        line_pending_q[set] <= 1'b1;
+      if (r5_allocate_q) begin
+        line_valid_q[r5_set]   <= 1'b0;
+        line_pending_q[r5_set] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (allocate) begin
-      line_tag_q[set]  <= tag;
-      line_fill_q[set] <= fill_alloc_q[FillWidth-1:0];
+    if (r5_allocate_q) begin
+      line_tag_q[r5_set]  <= r5_tag;
+      line_fill_q[r5_set] <= r5_fill_slot_q;
     end
   end
 
