@@ -115,10 +115,9 @@ module gna_edge_bitmap
   logic [FillPtrWidth-1:0] fill_used;
   logic fill_room;
   logic [FillSlots-1:0][SetWidth-1:0] fill_set_q;
-  logic [FillSlots-1:0] fill_returned_q;
+  logic [FillSlots-1:0] fill_returned;
   logic [FillSlots-1:0][RefWidth-1:0] fill_refs_q;
   logic fill_free;
-  logic [FillWidth-1:0] rsp_offset;
   logic unused_full;
   logic [RequestCountWidth-1:0] fifo_count;
   logic fifo_empty;
@@ -282,15 +281,14 @@ module gna_edge_bitmap
   // is counted a cycle after its lookup, which is early enough because the entry itself cannot
   // retire sooner and no fill comes back in that cycle.
   assign fill_free = (fill_tail_q != fill_alloc_q) &&
-      fill_returned_q[fill_tail_q[FillWidth-1:0]] &&
+      fill_returned[fill_tail_q[FillWidth-1:0]] &&
       (fill_refs_q[fill_tail_q[FillWidth-1:0]] == '0);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin
-      fill_alloc_q    <= '0;
-      fill_tail_q     <= '0;
-      fill_returned_q <= '0;
-      fill_refs_q     <= '0;
+      fill_alloc_q <= '0;
+      fill_tail_q  <= '0;
+      fill_refs_q  <= '0;
     end else begin
       if (allocate) begin
         fill_alloc_q <= fill_alloc_q + 1'b1;
@@ -299,11 +297,6 @@ module gna_edge_bitmap
         fill_tail_q <= fill_tail_q + 1'b1;
       end
       for (int unsigned i = 0; i < FillSlots; i++) begin
-        if (rsp_valid_i && (rsp_slot_i == FillWidth'(i))) begin
-          fill_returned_q[i] <= 1'b1;
-        end else if (allocate && (fill_alloc_q[FillWidth-1:0] == FillWidth'(i))) begin
-          fill_returned_q[i] <= 1'b0;
-        end
         if (r5_reference && (r5_fill_slot_q == FillWidth'(i)) &&
             !(fill_read_i && (fill_read_slot_i == FillWidth'(i)))) begin
           fill_refs_q[i] <= fill_refs_q[i] + 1'b1;
@@ -321,8 +314,21 @@ module gna_edge_bitmap
     end
   end
 
-  assign rsp_offset = rsp_slot_i - fill_tail_q[FillWidth-1:0];
-  assign rsp_expected_o = (FillPtrWidth'(rsp_offset) < fill_used) && !fill_returned_q[rsp_slot_i];
+  // Track returned fills, emptying each slot as it is freed
+  gna_edge_slots #(
+      .Depth(FillSlots)
+  ) u_slots (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .head_ptr_i    (fill_tail_q),
+      .tail_ptr_i    (fill_alloc_q),
+      .release_i     (fill_free),
+      .rsp_valid_i   (rsp_valid_i),
+      .rsp_slot_i    (rsp_slot_i),
+      .rsp_expected_o(rsp_expected_o),
+      .filled_o      (fill_returned)
+  );
 
   gna_ram_1r1w #(
       .Depth(FillSlots),
@@ -337,8 +343,8 @@ module gna_edge_bitmap
       .rdata_o(fill_read_data_o)
   );
 
-  assign fill_query_returned_o = fill_returned_q[fill_query_slot_i];
-  assign fill_take_returned_o  = fill_returned_q[fill_take_slot_i];
+  assign fill_query_returned_o = fill_returned[fill_query_slot_i];
+  assign fill_take_returned_o  = fill_returned[fill_take_slot_i];
 
   // Write the entry with its bitmap or its fill slot
   always_ff @(posedge clk_i) begin
