@@ -95,7 +95,6 @@ module gna_edge_bitmap
   logic r4_fire;
   logic allocate;
   logic r5_reference;
-  logic [FillWidth-1:0] reference_slot;
 
   // Line state
   logic [Lines-1:0] line_valid_q;
@@ -111,6 +110,7 @@ module gna_edge_bitmap
 
   // Fill slots
   logic [FillPtrWidth-1:0] fill_alloc_q;
+  logic [FillPtrWidth-1:0] fill_alloc_next_q;
   logic [FillPtrWidth-1:0] fill_tail_q;
   logic [FillPtrWidth-1:0] fill_used;
   logic fill_room;
@@ -134,7 +134,9 @@ module gna_edge_bitmap
   logic r5_fill_q;
   logic r5_allocate_q;
   logic [LineWidth-1:0] r5_line_q;
-  logic [FillWidth-1:0] r5_fill_slot_q;
+  logic [FillWidth-1:0] r5_alloc_slot_q;
+  logic [FillWidth-1:0] r5_line_slot_q;
+  logic [FillWidth-1:0] r5_fill_slot;
   logic [2:0] r5_word_q;
   logic [SetWidth-1:0] r5_set;
   logic [TagWidth-1:0] r5_tag;
@@ -173,7 +175,7 @@ module gna_edge_bitmap
   assign line_valid = !forward && line_valid_q[set];
   assign line_pending = forward || line_pending_q[set];
   assign line_tag = forward ? r5_tag : line_tag_q[set];
-  assign line_fill = forward ? r5_fill_slot_q : line_fill_q[set];
+  assign line_fill = forward ? r5_alloc_slot_q : line_fill_q[set];
   assign match = (line_tag == tag);
   assign hit = line_valid && match;
   assign hit_pending = line_pending && match;
@@ -188,7 +190,9 @@ module gna_edge_bitmap
   assign r4_fire = r4_valid_q && move_o;
   assign allocate = r4_fire && miss;
   assign r5_reference = r5_valid_q && r5_fill_q;
-  assign reference_slot = miss ? fill_alloc_q[FillWidth-1:0] : line_fill;
+
+  // Pick the fill slot of the entry after the register, so the tag compare does not select it
+  assign r5_fill_slot = r5_allocate_q ? r5_alloc_slot_q : r5_line_slot_q;
 
   assign err_valid_o = r4_fire && r4_error_q;
   assign err_addr_o = r4_error_addr_q;
@@ -201,7 +205,7 @@ module gna_edge_bitmap
       .rst_ni (rst_ni),
       .flush_i(clear_i),
       .push_i (r5_allocate_q),
-      .wdata_i({r5_line_q, r5_fill_slot_q}),
+      .wdata_i({r5_line_q, r5_alloc_slot_q}),
       .full_o (unused_full),
       .pop_i  (req_ready_i && !fifo_empty),
       .rdata_o(pop_data),
@@ -260,7 +264,7 @@ module gna_edge_bitmap
   always_ff @(posedge clk_i) begin
     if (r5_allocate_q) begin
       line_tag_q[r5_set]  <= r5_tag;
-      line_fill_q[r5_set] <= r5_fill_slot_q;
+      line_fill_q[r5_set] <= r5_alloc_slot_q;
     end
   end
 
@@ -284,23 +288,26 @@ module gna_edge_bitmap
       fill_returned[fill_tail_q[FillWidth-1:0]] &&
       (fill_refs_q[fill_tail_q[FillWidth-1:0]] == '0);
 
+  // Keep the next fill slot ready, so that a miss only selects it
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin
-      fill_alloc_q <= '0;
-      fill_tail_q  <= '0;
-      fill_refs_q  <= '0;
+      fill_alloc_q      <= '0;
+      fill_alloc_next_q <= FillPtrWidth'(1);
+      fill_tail_q       <= '0;
+      fill_refs_q       <= '0;
     end else begin
       if (allocate) begin
-        fill_alloc_q <= fill_alloc_q + 1'b1;
+        fill_alloc_q      <= fill_alloc_next_q;
+        fill_alloc_next_q <= fill_alloc_next_q + 1'b1;
       end
       if (fill_free) begin
         fill_tail_q <= fill_tail_q + 1'b1;
       end
       for (int unsigned i = 0; i < FillSlots; i++) begin
-        if (r5_reference && (r5_fill_slot_q == FillWidth'(i)) &&
+        if (r5_reference && (r5_fill_slot == FillWidth'(i)) &&
             !(fill_read_i && (fill_read_slot_i == FillWidth'(i)))) begin
           fill_refs_q[i] <= fill_refs_q[i] + 1'b1;
-        end else if (!(r5_reference && (r5_fill_slot_q == FillWidth'(i))) &&
+        end else if (!(r5_reference && (r5_fill_slot == FillWidth'(i))) &&
                      fill_read_i && (fill_read_slot_i == FillWidth'(i))) begin
           fill_refs_q[i] <= fill_refs_q[i] - 1'b1;
         end
@@ -308,9 +315,10 @@ module gna_edge_bitmap
     end
   end
 
+  // Record the set of a fill a cycle after its miss, long before its line can return
   always_ff @(posedge clk_i) begin
-    if (allocate) begin
-      fill_set_q[fill_alloc_q[FillWidth-1:0]] <= set;
+    if (r5_allocate_q) begin
+      fill_set_q[r5_alloc_slot_q] <= r5_set;
     end
   end
 
@@ -359,16 +367,17 @@ module gna_edge_bitmap
 
   always_ff @(posedge clk_i) begin
     if (r4_fire) begin
-      r5_head_q      <= r4_head_q;
-      r5_last_q      <= r4_last_q;
-      r5_count_q     <= r4_count_q;
-      r5_vertex_q    <= r4_vertex_q;
-      r5_weight_q    <= r4_weight_q;
-      r5_hit_q       <= lookup && hit;
-      r5_fill_q      <= lookup && !hit;
-      r5_fill_slot_q <= reference_slot;
-      r5_word_q      <= r4_word_addr_q[2:0];
-      r5_line_q      <= line;
+      r5_head_q       <= r4_head_q;
+      r5_last_q       <= r4_last_q;
+      r5_count_q      <= r4_count_q;
+      r5_vertex_q     <= r4_vertex_q;
+      r5_weight_q     <= r4_weight_q;
+      r5_hit_q        <= lookup && hit;
+      r5_fill_q       <= lookup && !hit;
+      r5_alloc_slot_q <= fill_alloc_q[FillWidth-1:0];
+      r5_line_slot_q  <= line_fill;
+      r5_word_q       <= r4_word_addr_q[2:0];
+      r5_line_q       <= line;
     end
   end
 
@@ -380,7 +389,7 @@ module gna_edge_bitmap
   assign entry_weight_o = r5_weight_q;
   assign entry_bitmap_o = r5_hit_q ? line_data[64*r5_word_q+:64] : '1;
   assign entry_fill_o = r5_fill_q;
-  assign entry_fill_slot_o = r5_fill_slot_q;
+  assign entry_fill_slot_o = r5_fill_slot;
   assign entry_fill_word_o = r5_word_q;
 
   assign busy_o = r4_valid_q || r5_valid_q || install_valid_q || !fifo_empty;

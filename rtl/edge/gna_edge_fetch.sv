@@ -78,6 +78,8 @@ module gna_edge_fetch
   localparam int unsigned LowWidth = AddrWidth / 2;
   localparam int unsigned ItemWidth = 2 + DegreeWidth + VertexWidth + 32 + 2 * (LowWidth + 1);
   localparam int unsigned ItemDepth = 2;
+  localparam int unsigned WordLowWidth = 16;
+  localparam int unsigned WordHighWidth = WordAddrWidth - WordLowWidth;
 
   // Item queue
   logic item_full;
@@ -147,6 +149,9 @@ module gna_edge_fetch
   logic [LowWidth:0] r3_error_low_q;
   logic [AddrWidth-LowWidth-1:0] r3_error_high_q;
   addr_t position_offset;
+  logic [WordLowWidth:0] word_low;
+  logic [WordHighWidth-1:0] word_high_zero;
+  logic [WordHighWidth-1:0] word_high_one;
   logic signed [7:0] r3_weight_q;
 
   // Add the address halves on either side of the queue
@@ -407,7 +412,17 @@ module gna_edge_fetch
         + (AddrWidth - LowWidth)'(r3_error_low_q[LowWidth]),
     r3_error_low_q[LowWidth-1:0]
   };
-  assign lookup_word_addr_o = bitmap_base_i + WordAddrWidth'(r3_vertex_q);
+
+  // Add the halves of the bitmap word address apart and pick the upper half by the lower
+  // carry, as one ripple chain of 37 bits does not fit in the cycle
+  assign word_low = {1'b0, bitmap_base_i[WordLowWidth-1:0]} + {1'b0, r3_vertex_q[WordLowWidth-1:0]};
+  assign word_high_zero = bitmap_base_i[WordAddrWidth-1:WordLowWidth]
+      + WordHighWidth'(r3_vertex_q[31:WordLowWidth]);
+  assign word_high_one = bitmap_base_i[WordAddrWidth-1:WordLowWidth]
+      + WordHighWidth'(r3_vertex_q[31:WordLowWidth]) + WordHighWidth'(1);
+  assign lookup_word_addr_o = {
+    word_low[WordLowWidth] ? word_high_one : word_high_zero, word_low[WordLowWidth-1:0]
+  };
 
   assign busy_o = !item_empty || a_valid_q || (resolve_ptr_q != alloc_ptr_q) || r0_valid_q ||
       r1_valid_q || r2_valid_q ||
