@@ -3,6 +3,7 @@ rtl/lib/gna_fifo_ram_checker.sv
 rtl/lib/gna_ram_1r1w_checker.sv
 rtl/mem/gna_mem_checker.sv
 rtl/edge/gna_edge_slots_checker.sv
+rtl/edge/gna_edge_bitmap_checker.sv
 rtl/edge/gna_edge_checker.sv
 rtl/sched/gna_sched_checker.sv
 rtl/gather/gna_gather_checker.sv

@@ -1,0 +1,107 @@
+// Bitmap cache checks
+
+module gna_edge_bitmap_checker
+  import gna_pkg::*;
+#(
+    parameter  int unsigned Lines         = 128,
+    parameter  int unsigned FillSlots     = 32,
+    localparam int unsigned FillWidth     = $clog2(FillSlots),
+    localparam int unsigned FillPtrWidth  = FillWidth + 1,
+    localparam int unsigned SetWidth      = $clog2(Lines),
+    localparam int unsigned WordAddrWidth = AddrWidth - 3,
+    localparam int unsigned TagWidth      = WordAddrWidth - 3 - SetWidth
+) (
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic                    clear_i,
+    input logic                    lookup,
+    input logic                    allocate,
+    input logic [    SetWidth-1:0] set,
+    input logic [    TagWidth-1:0] tag,
+    input logic                    line_valid,
+    input logic                    line_pending,
+    input logic [    TagWidth-1:0] line_tag,
+    input logic [   FillWidth-1:0] line_fill,
+    input logic                    install_valid_q,
+    input logic [   FillWidth-1:0] install_slot_q,
+    input logic [    SetWidth-1:0] install_set_q,
+    input logic                    fill_line,
+    input logic [FillPtrWidth-1:0] fill_alloc_q,
+    input logic [FillPtrWidth-1:0] fill_alloc_next_q
+);
+
+  // Reference line state, retagged in the cycle of the miss
+  logic [Lines-1:0] valid_q;
+  logic [Lines-1:0] pending_q;
+  logic [Lines-1:0][TagWidth-1:0] tag_q;
+  logic [Lines-1:0][FillWidth-1:0] fill_q;
+  logic reference_fill_line;
+
+  assign reference_fill_line = install_valid_q && pending_q[install_set_q] &&
+      (fill_q[install_set_q] == install_slot_q);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      valid_q   <= '0;
+      pending_q <= '0;
+    end else begin
+      if (reference_fill_line) begin
+        valid_q[install_set_q]   <= 1'b1;
+        pending_q[install_set_q] <= 1'b0;
+      end
+      if (allocate) begin
+        valid_q[set]   <= 1'b0;
+        pending_q[set] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (allocate) begin
+      tag_q[set]  <= tag;
+      fill_q[set] <= fill_alloc_q[FillWidth-1:0];
+    end
+  end
+
+  // The delayed retag must look the same to every lookup and every returning line
+  lookup_state :
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || clear_i)
+      lookup |-> (line_valid == valid_q[set]) && (line_pending == pending_q[set]) &&
+      (!(line_valid || line_pending) || (line_tag == tag_q[set])) &&
+      (!line_pending || (line_fill == fill_q[set])))
+  else $error("gna_edge_bitmap: lookup sees other line state than an immediate retag gives");
+
+  install_same :
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || clear_i)
+      fill_line == reference_fill_line)
+  else $error("gna_edge_bitmap: line install differs from an immediate retag");
+
+  next_fill_slot :
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || clear_i)
+      fill_alloc_next_q == fill_alloc_q + 1'b1)
+  else $error("gna_edge_bitmap: next fill slot out of step");
+
+endmodule
+
+bind gna_edge_bitmap gna_edge_bitmap_checker #(
+    .Lines    (Lines),
+    .FillSlots(FillSlots)
+) u_bitmap_checker (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .clear_i          (clear_i),
+    .lookup           (lookup),
+    .allocate         (allocate),
+    .set              (set),
+    .tag              (tag),
+    .line_valid       (line_valid),
+    .line_pending     (line_pending),
+    .line_tag         (line_tag),
+    .line_fill        (line_fill),
+    .install_valid_q  (install_valid_q),
+    .install_slot_q   (install_slot_q),
+    .install_set_q    (install_set_q),
+    .fill_line        (fill_line),
+    .fill_alloc_q     (fill_alloc_q),
+    .fill_alloc_next_q(fill_alloc_next_q)
+);
