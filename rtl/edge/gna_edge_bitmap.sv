@@ -169,8 +169,8 @@ module gna_edge_bitmap
   assign tag = line[LineWidth-1:SetWidth];
   assign lookup = r4_valid_q && skip_en_i && !r4_error_q;
 
-  // Take the state of a set that the previous lookup retagged from that lookup, whose
-  // update lands a cycle late to keep the tag compare off the line state's write enables
+  // Take a set's state from the stage behind while that stage retags it. A miss retags its
+  // set a cycle late, which keeps the tag compare off the line state's write enables.
   assign forward = r5_allocate_q && (r5_set == set);
   assign line_valid = !forward && line_valid_q[set];
   assign line_pending = forward || line_pending_q[set];

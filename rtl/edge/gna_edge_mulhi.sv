@@ -24,8 +24,8 @@ module gna_edge_mulhi (
   logic [11:0] unused_total;
   logic [31:0] high_q;
 
-  // Form the 8x4 partial products. The operand bits already drive many gates each, so
-  // the 8x8 products of one cycle did not fit behind that load.
+  // Form the 8x4 partial products. Each operand bit drives many product gates, and an 8x8
+  // product does not fit in the cycle behind that load.
   always_ff @(posedge clk_i) begin
     if (enable_i) begin
       for (int unsigned i = 0; i < Bytes; i++) begin
