@@ -131,3 +131,72 @@ under ``make test-all``; those tagged ``ci`` also run under ``make test``.
        for a fetch error, a status-write error and an abort.
      - ``review_ring_error_feature``, ``review_ring_error_desc_fetch``,
        ``review_ring_error_status``, ``review_ring_error_abort``
+
+Revision 1: storage in RAM and the weight stream
+------------------------------------------------
+
+The revision that moved every storage array over 4,096 bits into RAM and
+streamed the weights by the beat was reviewed in the same way, by a reviewer who
+had no part in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - The accumulator RAM is read in the product stage and written two stages
+       later. Beats to blocks X, Y, X in consecutive cycles meet the first X
+       write in the same cycle as the second X read, which returns undefined
+       data, and forwarding only from sums still in the pipeline misses it.
+     - high
+     - Every sum whose write has not completed before a later read of the
+       same word is forwarded, a write in the same cycle included. The RAM
+       wrapper's model returns unknown data for a same-word read and write in
+       every case.
+     - ``gna_simd_core_tb`` tests ``xyx``, ``xyx_max``, ``xx``, ``gaps``,
+       ``gaps_max``, ``back_to_back`` (``make unit``), and every top-level case
+       under the wrapper's same-word assertion
+   * - In a transform pass at d = 64 with one self beat per unit, a slot that
+       counts as complete at its last accepted beat is drained before its sum
+       is written, and the previous user's sum is sent.
+     - high
+     - A slot is complete only once its last sum has been written.
+     - ``gna_simd_core_tb`` tests ``one_beat_drain``, ``reopen``,
+       ``drain_while_accumulate``, and the combine-first cases
+   * - The merge buffer, 8,192 bits per split segment, falls under the RAM rule
+       without a stated port or hazard rule.
+     - medium
+     - None needed. The merge buffer was already a two-port RAM with
+       forwarding, and its instance now declares the forward to the wrapper.
+     - ``disperse_threshold``, ``disperse_zero_chunk``,
+       ``review_max_zero_chunk``
+   * - At d_in above 2,048 only one weight slot fits, so load and compute
+       alternate, and a deeper landing buffer alone leaves Citeseer's layer at
+       1.1 to 1.3 million combination cycles against 772,096 cycles of MACs.
+     - medium
+     - Weight beats are released once the tile's last vertex group has read
+       them, so the next column block streams one row behind the array, and the
+       landing buffer is a RAM of 256 beats filled by 16-beat bursts.
+     - ``perf_weight_stream_citeseer``, ``perf_weight_stream_4096`` (weight
+       wait at most 10% of MAC cycles), ``weights_stall``
+   * - A per-slot generation count for the window's fill check exceeds 4,096
+       bits at any safe width, and a RAM copy cannot serve four fill checks in a
+       cycle.
+     - medium
+     - Control bits kept per entry that need a clear of every entry or several
+       accesses per cycle may stay in flip-flops, each listed with its size and
+       reason. Data storage never may.
+     - The storage section of the specification, ``mut_window_local`` and
+       ``mut_window_shared``, and the gather checker's comparison of every
+       lookup with a shadow of the retagged tags
+   * - Lanes past the row's end are still read from the RAM. At d = 16, 33 of
+       the 45 macros of a 32 x 46 tiling hold only isolated lanes.
+     - low
+     - The two-port wrapper takes one enable per lane group and keeps the read
+       and write enables low on every macro that holds only disabled lanes, in
+       both copies.
+     - The SIMD core checker's assertion that no disabled lane group is
+       enabled, ``dims_16``, and ``gna_simd_core_tb`` test ``row_lengths_16``

@@ -320,7 +320,8 @@ including beats that are discarded after an error. JOBS counts every descriptor
 taken from the ring, including one whose fetch failed. TILES counts the tiles of
 both passes of a combine-first job. The aggregation engine is busy in a cycle when the edge unit, the
 scheduler, the gather unit or the SIMD cores hold work. The combination engine
-is busy in a cycle when it holds a tile. WEIGHT_WAIT counts a cycle when the
+is busy in a cycle when it loads weights, biases or scales, holds a tile or
+writes output rows. WEIGHT_WAIT counts a cycle when the
 array has started a vertex group, whose aggregated rows and output space it
 already holds, and does not take the group's next step because the weight row of
 that step is not yet in the weight buffer. This includes the wait for the first
@@ -711,6 +712,18 @@ For an aggregated row G[v] of D_IN features and output channel c:
 
 P cannot overflow 32 bits. The bias addition wraps.
 
+When the weight matrix (32 D_IN bytes per column block) fits in the 128 KiB
+weight buffer, it is read once per job. Otherwise the block reads the column
+blocks again for every tile. It keeps up to 256 weight beats in flight or
+landed, in bursts of 16 beats, and uses at most 16 of the weight client's read
+IDs. A weight beat is freed once the last vertex group of the tile has read it,
+so the next column block streams in just behind the array. The array reads a
+weight row only once it is in the buffer and otherwise waits, which WEIGHT_WAIT
+counts. With the reset value of RD_QUOTA and a read latency of 100 to 250
+cycles, the stream keeps up with the array's half a beat per cycle at
+D_IN above 2,048, and the array waits for weights in at most 10% of its MAC
+cycles.
+
 Job orders and passes
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -811,6 +824,10 @@ cross-checks them with its own count at the ports.
    * - Array enable
      - ARRAY_CYCLES against MAC cycles plus 64 per 32x32 tile
      - at most MAC cycles plus 64 per tile
+   * - Weight wait
+     - WEIGHT_WAIT / MAC_CYCLES at D_IN 3,712 and 4,096, D_OUT 64, matrix not
+       resident, read latency 100 to 250
+     - at most 10%
 
 Storage
 -------
@@ -846,19 +863,28 @@ unless its instance forwards or discards that read.
      - None
      - 0
      - Every array over 4,096 bits is in RAM.
-   * - Sampling unit
-     - Not yet listed
-     -
-     -
+   * - Edge unit
+     - None
+     - 0
+     - The beat rings, the fetch and record reorder buffers and the bitmap
+       cache's lines and fill buffer are in RAM. Its tags and fill slot numbers
+       (4,096 bits together) and its valid, pending and filled bits stay in
+       flip-flops, because a pass start clears them together.
    * - Gather unit
-     - Not yet listed
-     -
-     -
+     - Block valid bits and retagged-slot marks of the source window
+     - 4,096 each
+     - One bit per window block. A pass start clears every bit at once, and a
+       cycle takes four fill sets, a retag clear and a line read.
    * - SIMD unit
-     - Not yet listed
-     -
-     -
-   * - Combination array, loaders and weight buffer
-     - Not yet listed
-     -
-     -
+     - None
+     - 0
+     - Each core keeps its accumulator slots in two RAM copies written together,
+       one read by the accumulation and one by the drain, so a drain never
+       takes a read from the beats, which cannot be stalled.
+   * - Combination array feed
+     - Row skew buffers, current and next block of each of the 32 array rows
+     - 16,384 each
+     - The current blocks are the array's operand pipeline, read by all 32 rows
+       in every cycle. The next blocks are a prefetch buffer, which two rows can
+       load from in one cycle. They are held in flip-flops as an exception to
+       the rule.

@@ -15,10 +15,12 @@ Testbench
 
 * an AXI4 memory model with random read and write latency, out-of-order and
   interleaved read returns, random back-pressure on every channel and SLVERR or
-  DECERR injected by address range;
+  DECERR injected by address range, which can also hold the next error read
+  beat and error write response and release them in the same cycle;
 * protocol checkers for AXI (stable payloads, no burst across 4 KiB, no read ID
   reused while outstanding, no write data before its address, nothing valid in
-  reset) and APB, and an interrupt monitor;
+  reset) and APB, and an interrupt monitor that follows the APB accesses to
+  IRQ_STATUS and IRQ_ENABLE and checks irq_o against IRQ_STATUS & IRQ_ENABLE;
 * an APB host and a script interpreter, so that each case is a generated
   script of register accesses, waits, resets and memory checks;
 * a cycle watchdog that ends a hung run as a failure.
@@ -37,6 +39,23 @@ specification's formulas (``dv/model/test_gna_model.py``, run first by every
 test command). ``dv/gen/`` builds graphs (uniform, power law, the dataset
 shapes, explicit), features with zero blocks and their bitmaps, memory layouts,
 descriptors, scripts and expected images.
+
+Unit testbenches
+----------------
+
+``make unit`` runs three unit testbenches. ``dv/unit/mem/`` drives the memory
+interface at its client and AXI ports. ``dv/unit/fifo/`` drives random pushes,
+pops and flushes into four sizes of ``gna_fifo``, both arrangements included,
+and compares its outputs with a reference queue every cycle.
+``dv/unit/simd/`` drives one SIMD aggregation core at its ports and checks it
+against its own model of the accumulator slots, with directed hazard patterns
+(beats to one block back to back, X, Y, X and X, X streams, beats two to four
+cycles apart), full-count extreme operands, empty and reopened slots, a
+one-beat slot drained right after its beat, drains beside accumulation, every
+row shape and operator, drain back-pressure, flushes and long random runs. It
+checks the drained data and fields, block order, free reports, the lane count
+and idle, and it fails if one of its listed corner cases is never reached. Each
+of three seeds runs from reset and from a random start state of the core.
 
 Test plan
 ---------
@@ -60,7 +79,8 @@ tagged ``ci``, and ``make test-all`` runs all of them.
        ``dout_1024``, ``dout_odd16``, ``multi_tile``, ``interval_32n17``,
        ``cov_tile_sizes``
    * - Weight streaming and combination back-pressure
-     - ``weights_stream``, ``cov_comb_bound``, ``cov_comb_backlog``
+     - ``weights_stream``, ``weights_stall``, ``cov_comb_bound``,
+       ``cov_comb_backlog``
    * - Disperse mode and the split slot table
      - ``disperse_threshold``, ``disperse_zero_chunk``,
        ``review_max_zero_chunk``
@@ -79,7 +99,10 @@ tagged ``ci``, and ``make test-all`` runs all of them.
      - ``err_desc_fetch``, ``err_edge``, ``err_gather``, ``err_weight``,
        ``err_write``, ``err_status``, ``err_index``, ``err_row_ptr``,
        ``err_invalid_fields``, ``err_split_vertex``, ``err_combine_first``,
-       ``err_abort``, ``cov_abort_sweep``, ``review_ring_error_*``
+       ``err_abort``, ``err_collision`` (a read and a write error in one
+       cycle), ``cov_abort_sweep``, ``review_ring_error_*``
+   * - Interrupt mask and clear
+     - ``irq_mask``
    * - Reset
      - ``reset_mid_traffic``, ``review_reset_first_cycle`` (reset during an
        APB access, accesses in the first cycle after reset)
@@ -180,27 +203,28 @@ wrappers.
      - ``rtl/comb/gna_comb_wbuf.sv``
      - ``u_stage``, 32 x 524
      - 16,768
-     - Not yet listed
+     - Replaced by the landing buffer, a RAM of 256 x 527
    * - Combination array
      - ``rtl/comb/gna_comb_skew.sv``
      - ``next_q``, 32 x 512
      - 16,384
-     - Not yet listed
+     - Flip-flops, an exception to the rule (prefetch read by two rows in one
+       cycle)
    * - Combination array
      - ``rtl/comb/gna_comb_skew.sv``
      - ``block_q``, 32 x 512
      - 16,384
-     - Not yet listed
+     - Flip-flops, the array's operand pipeline read by all 32 rows every cycle
    * - Gather unit
      - ``rtl/gather/gna_gather_stage.sv``
      - ``u_fifo`` of each of 4 banks in each of 4 cores, 8 x 533 each
      - 16 x 4,264
-     - Not yet listed
+     - RAM, one 32 x 533 two-port RAM per window bank shared by the four cores
    * - SIMD unit
      - ``rtl/simd/gna_simd_core.sv``
      - ``acc_q`` of each of 4 cores, 8 slots x 4 blocks x 64 lanes x 32
      - 4 x 65,536
-     - Not yet listed
+     - RAM, two 32 x 2,048 copies per core written together
 
 Two groups sit at or near the limit and stay in flip-flops. The gather tag
 store's valid and written bits, ``valid_q`` and ``written_q`` in
@@ -212,10 +236,13 @@ separate arrays of at most 3,072 bits.
 ``gna_fifo`` itself moves an instance over 4,096 bits into RAM, behind the same
 ports. Its bound checker asserts that no entry is lost or doubled, that the head
 entry is always in the show-ahead stage and that the stage holds or awaits two
-entries whenever the RAM holds any. ``make unit`` runs ``gna_fifo_tb``, which
-drives random pushes, pops and flushes at several rates into four FIFO sizes,
-both arrangements included, and compares the head, count, empty and full
-outputs with a reference queue every cycle.
+entries whenever the RAM holds any.
+
+Every two-port RAM instance runs under the wrapper's bound assertion that no
+read addresses the word written in the same cycle, unless the instance declares
+that it forwards or discards that read (the window tag store and the merge
+buffer). The wrapper's simulation model returns unknown data for such a read in
+every case, so a missing forward shows up as wrong data.
 
 Mutants
 -------
