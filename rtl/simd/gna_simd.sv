@@ -82,6 +82,7 @@ module gna_simd
   logic      [    NumCores-1:0][LaneCountWidth-1:0]               core_lanes;
   logic      [    NumCores-1:0]                                   core_idle;
   logic      [             8:0]                                   lanes_active;
+  logic      [             8:0]                                   lanes_active_q;
   logic                                                           merge_idle;
   logic                                                           final_idle;
   agg_op_e                                                        agg_op_q;
@@ -300,7 +301,8 @@ module gna_simd
       .read_data_o  (bias_data)
   );
 
-  // Count lanes that accumulated this cycle
+  // Count lanes that accumulated and register the total. The count reaches the counter one
+  // cycle later, which it tolerates, since every lane-cycle is still counted once.
   always_comb begin
     lanes_active = '0;
     for (int core = 0; core < NumCores; core++) begin
@@ -308,7 +310,15 @@ module gna_simd
     end
   end
 
-  assign ctrl.perf_lanes_active = lanes_active;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lanes_active_q <= '0;
+    end else begin
+      lanes_active_q <= lanes_active;
+    end
+  end
+
+  assign ctrl.perf_lanes_active = lanes_active_q;
 
   assign ctrl.simd_idle = (core_idle == '1) && merge_idle && final_idle;
 

@@ -63,6 +63,8 @@ module gna_simd_core
 );
 
   localparam int unsigned ProductWidth = 8 + CoefWidth;
+  localparam int unsigned Words = AccSlots * BlocksPerSegment;
+  localparam int unsigned WordWidth = $clog2(Words);
   localparam logic [AccSlotWidth-1:0] LastSlot = AccSlotWidth'(AccSlots - 1);
 
   typedef logic signed [AccWidth-1:0] acc_t;
@@ -85,9 +87,14 @@ module gna_simd_core
   logic      [    AccSlots-1:0]                                         abc_bank_q;
   abc_addr_t [    AccSlots-1:0]                                         abc_addr_q;
 
-  // Keep the accumulators in registers, because the drain reads one block while beats
-  // update others in the same cycle, which a two-port RAM cannot serve.
-  acc_t      [    AccSlots-1:0][BlocksPerSegment-1:0][LanesPerCore-1:0] acc_q;
+  // Accumulator RAM copies
+  logic      [  LaneGroups-1:0]                                         acc_write;
+  logic      [   WordWidth-1:0]                                         acc_write_word;
+  logic      [  LaneGroups-1:0]                                         acc_read;
+  logic      [   WordWidth-1:0]                                         acc_read_word;
+  logic      [LanesPerCore-1:0][              AccWidth-1:0]             acc_rdata;
+  logic      [  LaneGroups-1:0]                                         drain_read;
+  logic      [   WordWidth-1:0]                                         drain_read_word;
 
   // Beat pipeline
   logic                                                                 beat_valid_q;
@@ -111,6 +118,7 @@ module gna_simd_core
   logic      [  LaneGroups-1:0]                                         add_groups_q;
   logic                                                                 add_first_q;
   logic                                                                 add_forward_q;
+  logic                                                                 add_saved_q;
   product_t  [LanesPerCore-1:0]                                         product_q;
   acc_t      [LanesPerCore-1:0]                                         add_old_q;
   logic                                                                 add_en;
@@ -206,7 +214,8 @@ module gna_simd_core
   end
 
   // Sum the product and read the accumulator. A beat right behind another to the same block
-  // takes that sum in the add stage; one two beats behind takes the sum being written.
+  // takes that sum in the add stage. A beat two behind meets the write of that sum, so it
+  // saves the sum being written instead of reading the word while it is written.
   assign forward_add = add_en && (add_slot_q == part_slot_q) && (add_block_q == part_block_q);
   assign forward_sum = sum_valid_q && (sum_slot_q == part_slot_q) && (sum_block_q == part_block_q);
 
@@ -224,17 +233,33 @@ module gna_simd_core
       add_block_q   <= part_block_q;
       add_groups_q  <= part_groups_q;
       add_forward_q <= forward_add;
+      add_saved_q   <= forward_sum;
       add_first_q   <= !forward_add && !contrib_q[part_slot_q][part_block_q];
     end
   end
 
-  for (genvar lane = 0; lane < LanesPerCore; lane++) begin : g_read
+  for (genvar lane = 0; lane < LanesPerCore; lane++) begin : g_product
     always_ff @(posedge clk_i) begin
       if (part_valid_q && part_groups_q[lane/GroupLanes]) begin
         product_q[lane] <= product_t'(part_low_q[lane]) + (product_t'(part_high_q[lane]) <<< 8);
-        add_old_q[lane] <= forward_sum ? sum_q[lane] : acc_q[part_slot_q][part_block_q][lane];
       end
     end
+  end
+
+  for (genvar group = 0; group < LaneGroups; group++) begin : g_saved
+    always_ff @(posedge clk_i) begin
+      if (part_valid_q && part_groups_q[group] && forward_sum) begin
+        add_old_q[group*GroupLanes+:GroupLanes] <= sum_q[group*GroupLanes+:GroupLanes];
+      end
+    end
+  end
+
+  // Read the word only for a later beat of the block that takes no forwarded sum
+  assign acc_read_word = {part_slot_q, part_block_q};
+
+  for (genvar group = 0; group < LaneGroups; group++) begin : g_acc_read
+    assign acc_read[group] = part_valid_q && part_groups_q[group]
+        && contrib_q[part_slot_q][part_block_q] && !forward_add && !forward_sum;
   end
 
   // Add or max into the slot block
@@ -254,7 +279,7 @@ module gna_simd_core
     logic        low_greater;
 
     assign product        = acc_t'(product_q[lane]);
-    assign old            = add_forward_q ? sum_q[lane] : add_old_q[lane];
+    assign old            = add_forward_q ? sum_q[lane] : add_saved_q ? add_old_q[lane] : acc_rdata[lane];
     assign low_sum        = {1'b0, old[15:0]} + {1'b0, product[15:0]};
     assign high_sum       = old[31:16] + product[31:16];
     assign high_carry_sum = old[31:16] + product[31:16] + 16'd1;
@@ -299,20 +324,46 @@ module gna_simd_core
     end
   end
 
-  for (genvar slot = 0; slot < AccSlots; slot++) begin : g_acc_slot
-    for (genvar block = 0; block < BlocksPerSegment; block++) begin : g_acc_block
-      for (genvar group = 0; group < LaneGroups; group++) begin : g_acc_group
-        always_ff @(posedge clk_i) begin
-          if (sum_valid_q && sum_slot_q == AccSlotWidth'(slot) && sum_block_q == 2'(block)
-              && sum_groups_q[group]) begin
-            acc_q[slot][block][group*GroupLanes+:GroupLanes] <= sum_q[group*GroupLanes+:GroupLanes];
-          end
-        end
-      end
-    end
+  // Write the sum to both copies, one read by the beats and one by the drain. Lane groups
+  // past the row's end keep their macros idle in both.
+  assign acc_write_word = {sum_slot_q, sum_block_q};
+
+  for (genvar group = 0; group < LaneGroups; group++) begin : g_acc_write
+    assign acc_write[group] = sum_valid_q && sum_groups_q[group];
   end
 
-  // Track opens, beat counts and completion
+  gna_ram_1r1w #(
+      .Depth   (Words),
+      .Width   (LanesPerCore * AccWidth),
+      .Groups  (LaneGroups),
+      .HoldRead(1'b0)
+  ) u_acc_ram (
+      .clk_i  (clk_i),
+      .we_i   (acc_write),
+      .waddr_i(acc_write_word),
+      .wdata_i(sum_q),
+      .re_i   (acc_read),
+      .raddr_i(acc_read_word),
+      .rdata_o(acc_rdata)
+  );
+
+  // Hold the drain copy's read data as the drain output until the next block is read
+  gna_ram_1r1w #(
+      .Depth (Words),
+      .Width (LanesPerCore * AccWidth),
+      .Groups(LaneGroups)
+  ) u_drain_ram (
+      .clk_i  (clk_i),
+      .we_i   (acc_write),
+      .waddr_i(acc_write_word),
+      .wdata_i(sum_q),
+      .re_i   (drain_read),
+      .raddr_i(drain_read_word),
+      .rdata_o(drain_data_o)
+  );
+
+  // Track opens, beat counts and completion. A slot completes in the cycle its last sum is
+  // written, not at its last beat, so the drain never reads a word before its final write.
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin
       active_q  <= '0;
@@ -411,7 +462,15 @@ module gna_simd_core
       .groups_o  (point_groups)
   );
 
-  // Read the pointed block into the drain register
+  // Read the pointed block if it has beats, its sums all written
+  assign drain_read_word = {point_slot_q, point_block_q};
+
+  for (genvar group = 0; group < LaneGroups; group++) begin : g_drain_read
+    assign drain_read[group] = point_load && point_groups[group]
+        && contrib_q[point_slot_q][point_block_q];
+  end
+
+  // Register the pointed block's fields as the drain output
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin
       drain_valid_o <= 1'b0;
@@ -426,7 +485,6 @@ module gna_simd_core
       drain_slot_o       <= point_slot_q;
       drain_block_o      <= point_block_q;
       drain_last_o       <= point_last;
-      drain_data_o       <= acc_q[point_slot_q][point_block_q];
       drain_contrib_o    <= contrib_q[point_slot_q][point_block_q];
       drain_zero_o       <= zero_q[point_slot_q][point_block_q];
       drain_groups_o     <= point_groups;
