@@ -7,6 +7,7 @@ rtl/edge/gna_edge_bitmap_checker.sv
 rtl/edge/gna_edge_checker.sv
 rtl/sched/gna_sched_checker.sv
 rtl/gather/gna_gather_checker.sv
+rtl/simd/gna_simd_core_checker.sv
 rtl/simd/gna_simd_checker.sv
 rtl/abc/gna_abc_checker.sv
 rtl/comb/gna_comb_checker.sv

@@ -72,80 +72,80 @@ module gna_simd_core
   typedef logic signed [2*8-1:0] part_t;
 
   // Slot state
-  logic      [    AccSlots-1:0]                                         active_q;
-  logic      [    AccSlots-1:0]                                         done_q;
-  logic      [    AccSlots-1:0]                                         pending_q;
-  logic      [    AccSlots-1:0][   ExpBeatsWidth-1:0]                   count_q;
-  logic      [    AccSlots-1:0][   ExpBeatsWidth-1:0]                   expected_q;
-  logic      [    AccSlots-1:0][BlocksPerSegment-1:0]                   contrib_q;
-  logic      [    AccSlots-1:0][                 2:0]                   blocks_q;
-  logic      [    AccSlots-1:0][    SegmentWidth-1:0]                   segment_q;
-  logic      [    AccSlots-1:0][                 3:0]                   zero_q;
-  logic      [    AccSlots-1:0][     DegreeWidth-1:0]                   degree_q;
-  logic      [    AccSlots-1:0]                                         split_q;
-  logic      [    AccSlots-1:0][  SplitSlotWidth-1:0]                   split_slot_q;
-  logic      [    AccSlots-1:0]                                         abc_bank_q;
-  abc_addr_t [    AccSlots-1:0]                                         abc_addr_q;
+  logic      [    AccSlots-1:0]                       active_q;
+  logic      [    AccSlots-1:0]                       done_q;
+  logic      [    AccSlots-1:0]                       pending_q;
+  logic      [    AccSlots-1:0][   ExpBeatsWidth-1:0] count_q;
+  logic      [    AccSlots-1:0][   ExpBeatsWidth-1:0] expected_q;
+  logic      [    AccSlots-1:0][BlocksPerSegment-1:0] contrib_q;
+  logic      [    AccSlots-1:0][                 2:0] blocks_q;
+  logic      [    AccSlots-1:0][    SegmentWidth-1:0] segment_q;
+  logic      [    AccSlots-1:0][                 3:0] zero_q;
+  logic      [    AccSlots-1:0][     DegreeWidth-1:0] degree_q;
+  logic      [    AccSlots-1:0]                       split_q;
+  logic      [    AccSlots-1:0][  SplitSlotWidth-1:0] split_slot_q;
+  logic      [    AccSlots-1:0]                       abc_bank_q;
+  abc_addr_t [    AccSlots-1:0]                       abc_addr_q;
 
   // Accumulator RAM copies
-  logic      [  LaneGroups-1:0]                                         acc_write;
-  logic      [   WordWidth-1:0]                                         acc_write_word;
-  logic      [  LaneGroups-1:0]                                         acc_read;
-  logic      [   WordWidth-1:0]                                         acc_read_word;
-  logic      [LanesPerCore-1:0][              AccWidth-1:0]             acc_rdata;
-  logic      [  LaneGroups-1:0]                                         drain_read;
-  logic      [   WordWidth-1:0]                                         drain_read_word;
+  logic      [  LaneGroups-1:0]                       acc_write;
+  logic      [   WordWidth-1:0]                       acc_write_word;
+  logic      [  LaneGroups-1:0]                       acc_read;
+  logic      [   WordWidth-1:0]                       acc_read_word;
+  logic      [LanesPerCore-1:0][        AccWidth-1:0] acc_rdata;
+  logic      [  LaneGroups-1:0]                       drain_read;
+  logic      [   WordWidth-1:0]                       drain_read_word;
 
   // Beat pipeline
-  logic                                                                 beat_valid_q;
-  logic      [AccSlotWidth-1:0]                                         beat_slot_q;
-  logic      [             1:0]                                         beat_block_q;
-  coef_t                                                                beat_coef_q;
-  logic      [LanesPerCore-1:0][                 7:0]                   beat_data_q;
-  logic      [  LaneGroups-1:0]                                         beat_groups;
-  logic      [  LaneGroups-1:0]                                         beat_groups_q;
-  logic                                                                 part_valid_q;
-  logic      [AccSlotWidth-1:0]                                         part_slot_q;
-  logic      [             1:0]                                         part_block_q;
-  logic      [  LaneGroups-1:0]                                         part_groups_q;
-  part_t     [LanesPerCore-1:0]                                         part_low_q;
-  part_t     [LanesPerCore-1:0]                                         part_high_q;
-  logic                                                                 forward_add;
-  logic                                                                 forward_sum;
-  logic                                                                 add_valid_q;
-  logic      [AccSlotWidth-1:0]                                         add_slot_q;
-  logic      [             1:0]                                         add_block_q;
-  logic      [  LaneGroups-1:0]                                         add_groups_q;
-  logic                                                                 add_first_q;
-  logic                                                                 add_forward_q;
-  logic                                                                 add_saved_q;
-  product_t  [LanesPerCore-1:0]                                         product_q;
-  acc_t      [LanesPerCore-1:0]                                         add_old_q;
-  logic                                                                 add_en;
-  logic                                                                 add_done;
-  acc_t      [LanesPerCore-1:0]                                         add_sum;
-  logic                                                                 sum_valid_q;
-  logic                                                                 sum_done_q;
-  logic      [AccSlotWidth-1:0]                                         sum_slot_q;
-  logic      [             1:0]                                         sum_block_q;
-  logic      [  LaneGroups-1:0]                                         sum_groups_q;
-  acc_t      [LanesPerCore-1:0]                                         sum_q;
+  logic                                               beat_valid_q;
+  logic      [AccSlotWidth-1:0]                       beat_slot_q;
+  logic      [             1:0]                       beat_block_q;
+  coef_t                                              beat_coef_q;
+  logic      [LanesPerCore-1:0][                 7:0] beat_data_q;
+  logic      [  LaneGroups-1:0]                       beat_groups;
+  logic      [  LaneGroups-1:0]                       beat_groups_q;
+  logic                                               part_valid_q;
+  logic      [AccSlotWidth-1:0]                       part_slot_q;
+  logic      [             1:0]                       part_block_q;
+  logic      [  LaneGroups-1:0]                       part_groups_q;
+  part_t     [LanesPerCore-1:0]                       part_low_q;
+  part_t     [LanesPerCore-1:0]                       part_high_q;
+  logic                                               forward_add;
+  logic                                               forward_sum;
+  logic                                               add_valid_q;
+  logic      [AccSlotWidth-1:0]                       add_slot_q;
+  logic      [             1:0]                       add_block_q;
+  logic      [  LaneGroups-1:0]                       add_groups_q;
+  logic                                               add_first_q;
+  logic                                               add_forward_q;
+  logic                                               add_saved_q;
+  product_t  [LanesPerCore-1:0]                       product_q;
+  acc_t      [LanesPerCore-1:0]                       add_old_q;
+  logic                                               add_en;
+  logic                                               add_done;
+  acc_t      [LanesPerCore-1:0]                       add_sum;
+  logic                                               sum_valid_q;
+  logic                                               sum_done_q;
+  logic      [AccSlotWidth-1:0]                       sum_slot_q;
+  logic      [             1:0]                       sum_block_q;
+  logic      [  LaneGroups-1:0]                       sum_groups_q;
+  acc_t      [LanesPerCore-1:0]                       sum_q;
 
   // Drain
-  logic                                                                 point_active_q;
-  logic      [AccSlotWidth-1:0]                                         point_slot_q;
-  logic      [             1:0]                                         point_block_q;
-  logic                                                                 point_last;
-  logic                                                                 point_load;
-  logic                                                                 point_advance;
-  logic      [  LaneGroups-1:0]                                         point_groups;
-  logic      [    AccSlots-1:0]                                         drain_candidates;
-  logic      [AccSlotWidth-1:0]                                         drain_turn_q;
-  logic      [AccSlotWidth-1:0]                                         drain_pick;
-  logic                                                                 drain_take;
-  logic                                                                 free_take;
-  logic      [    AccSlots-1:0]                                         free_clear;
-  logic      [    AccSlots-1:0]                                         free_set;
+  logic                                               point_active_q;
+  logic      [AccSlotWidth-1:0]                       point_slot_q;
+  logic      [             1:0]                       point_block_q;
+  logic                                               point_last;
+  logic                                               point_load;
+  logic                                               point_advance;
+  logic      [  LaneGroups-1:0]                       point_groups;
+  logic      [    AccSlots-1:0]                       drain_candidates;
+  logic      [AccSlotWidth-1:0]                       drain_turn_q;
+  logic      [AccSlotWidth-1:0]                       drain_pick;
+  logic                                               drain_take;
+  logic                                               free_take;
+  logic      [    AccSlots-1:0]                       free_clear;
+  logic      [    AccSlots-1:0]                       free_set;
 
   // Register the incoming beat
   always_ff @(posedge clk_i) begin
@@ -270,6 +270,7 @@ module gna_simd_core
   // low half. This loop closes in one cycle for back-to-back beats to one block.
   for (genvar lane = 0; lane < LanesPerCore; lane++) begin : g_add
     acc_t        product;
+    acc_t        stored;
     acc_t        old;
     logic [16:0] low_sum;
     logic [15:0] high_sum;
@@ -279,7 +280,8 @@ module gna_simd_core
     logic        low_greater;
 
     assign product        = acc_t'(product_q[lane]);
-    assign old            = add_forward_q ? sum_q[lane] : add_saved_q ? add_old_q[lane] : acc_rdata[lane];
+    assign stored         = add_saved_q ? add_old_q[lane] : acc_rdata[lane];
+    assign old            = add_forward_q ? sum_q[lane] : stored;
     assign low_sum        = {1'b0, old[15:0]} + {1'b0, product[15:0]};
     assign high_sum       = old[31:16] + product[31:16];
     assign high_carry_sum = old[31:16] + product[31:16] + 16'd1;
