@@ -116,9 +116,9 @@ module gna_simd_core
   logic      [AccSlotWidth-1:0]                       add_slot_q;
   logic      [             1:0]                       add_block_q;
   logic      [  LaneGroups-1:0]                       add_groups_q;
-  logic                                               add_first_q;
-  logic                                               add_forward_q;
-  logic                                               add_saved_q;
+  logic      [  LaneGroups-1:0]                       add_first_q;
+  logic      [  LaneGroups-1:0]                       add_forward_q;
+  logic      [  LaneGroups-1:0]                       add_saved_q;
   product_t  [LanesPerCore-1:0]                       product_q;
   acc_t      [LanesPerCore-1:0]                       add_old_q;
   logic                                               add_en;
@@ -229,12 +229,21 @@ module gna_simd_core
 
   always_ff @(posedge clk_i) begin
     if (part_valid_q) begin
-      add_slot_q    <= part_slot_q;
-      add_block_q   <= part_block_q;
-      add_groups_q  <= part_groups_q;
-      add_forward_q <= forward_add;
-      add_saved_q   <= forward_sum;
-      add_first_q   <= !forward_add && !contrib_q[part_slot_q][part_block_q];
+      add_slot_q   <= part_slot_q;
+      add_block_q  <= part_block_q;
+      add_groups_q <= part_groups_q;
+    end
+  end
+
+  // Keep the operand selects per lane group, each loaded with its group, so that each drives
+  // only the lanes of its group
+  for (genvar group = 0; group < LaneGroups; group++) begin : g_select
+    always_ff @(posedge clk_i) begin
+      if (part_valid_q && part_groups_q[group]) begin
+        add_forward_q[group] <= forward_add;
+        add_saved_q[group]   <= forward_sum;
+        add_first_q[group]   <= !forward_add && !contrib_q[part_slot_q][part_block_q];
+      end
     end
   end
 
@@ -280,8 +289,8 @@ module gna_simd_core
     logic        low_greater;
 
     assign product        = acc_t'(product_q[lane]);
-    assign stored         = add_saved_q ? add_old_q[lane] : acc_rdata[lane];
-    assign old            = add_forward_q ? sum_q[lane] : stored;
+    assign stored         = add_saved_q[lane/GroupLanes] ? add_old_q[lane] : acc_rdata[lane];
+    assign old            = add_forward_q[lane/GroupLanes] ? sum_q[lane] : stored;
     assign low_sum        = {1'b0, old[15:0]} + {1'b0, product[15:0]};
     assign high_sum       = old[31:16] + product[31:16];
     assign high_carry_sum = old[31:16] + product[31:16] + 16'd1;
@@ -290,7 +299,7 @@ module gna_simd_core
     assign low_greater    = product[15:0] > old[15:0];
 
     always_comb begin
-      if (add_first_q) begin
+      if (add_first_q[lane/GroupLanes]) begin
         add_sum[lane] = product;
       end else if (agg_op_i == AGG_MAX) begin
         add_sum[lane] = (high_greater || (high_equal && low_greater)) ? product : old;

@@ -114,7 +114,7 @@ module gna_simd_merge
   logic                                                 take_contrib;
   logic                                                 merge_old_contrib_q;
   logic                                                 take_written;
-  logic                                                 merge_forward_q;
+  logic      [    LaneGroups-1:0]                       merge_forward_q;
   logic      [    EntryWidth-1:0]                       write_entry_q;
 
   logic                                                 retire_valid_q;
@@ -225,7 +225,16 @@ module gna_simd_merge
       merge_abc_addr_q    <= chunk_abc_addr_i[chunk_core];
       merge_last_q        <= take_last;
       merge_old_contrib_q <= take_contrib;
-      merge_forward_q     <= take_written;
+    end
+  end
+
+  // Keep the forward select per lane group, each loaded with its group, so that each drives
+  // only the lanes of its group
+  for (genvar group = 0; group < LaneGroups; group++) begin : g_forward
+    always_ff @(posedge clk_i) begin
+      if (take && take_groups[group]) begin
+        merge_forward_q[group] <= take_written;
+      end
     end
   end
 
@@ -249,19 +258,38 @@ module gna_simd_merge
   // Add or max the partial into the buffer entry
   assign merge_write = enable && merge_valid_q && !merge_final_q;
   assign old_contrib = merge_old_contrib_q;
-  assign merge_old   = merge_forward_q ? written_q : ram_rdata;
 
+  // Add or max in halves, so the carry and the compare of the high half do not wait for the
+  // low half
   for (genvar lane = 0; lane < LanesPerCore; lane++) begin : g_merge
+    acc_t        data;
+    acc_t        old;
+    logic [16:0] low_sum;
+    logic [15:0] high_sum;
+    logic [15:0] high_carry_sum;
+    logic        high_greater;
+    logic        high_equal;
+    logic        low_greater;
+
+    assign data            = merge_data_q[lane];
+    assign old             = merge_forward_q[lane/GroupLanes] ? written_q[lane] : ram_rdata[lane];
+    assign merge_old[lane] = old;
+    assign low_sum         = {1'b0, old[15:0]} + {1'b0, data[15:0]};
+    assign high_sum        = old[31:16] + data[31:16];
+    assign high_carry_sum  = old[31:16] + data[31:16] + 16'd1;
+    assign high_greater    = $signed(data[31:16]) > $signed(old[31:16]);
+    assign high_equal      = data[31:16] == old[31:16];
+    assign low_greater     = data[15:0] > old[15:0];
+
     always_comb begin
       if (!merge_contrib_q) begin
-        merge_result[lane] = merge_old[lane];
+        merge_result[lane] = old;
       end else if (!old_contrib) begin
-        merge_result[lane] = merge_data_q[lane];
+        merge_result[lane] = data;
       end else if (agg_op_i == AGG_MAX) begin
-        merge_result[lane] = (merge_data_q[lane] > merge_old[lane]) ? merge_data_q[lane] :
-            merge_old[lane];
+        merge_result[lane] = (high_greater || (high_equal && low_greater)) ? data : old;
       end else begin
-        merge_result[lane] = merge_old[lane] + merge_data_q[lane];
+        merge_result[lane] = {low_sum[16] ? high_carry_sum : high_sum, low_sum[15:0]};
       end
     end
   end
