@@ -57,6 +57,7 @@ module gna_simd_final
   localparam int unsigned Stages = 9;
   localparam int unsigned RecipWidth = 17;
   localparam int unsigned BiasStage = Stages - 2;
+  localparam int unsigned ScaleStage = 5;
 
   typedef struct packed {
     logic [AccSlotWidth-1:0]               slot;
@@ -89,26 +90,27 @@ module gna_simd_final
     logic [AccSlotWidth-1:0] slot;
   } control_t;
 
-  logic                                      enable;
-  logic     [     Sources-1:0]               grant;
-  logic                                      sel_valid;
-  logic                                      take;
-  logic     [  RecipWidth-1:0]               recip;
-  source_t  [     Sources-1:0]               source;
-  source_t                                   picked;
-  logic     [   CoreWidth-1:0]               picked_core;
-  control_t                                  control;
+  logic                                        enable;
+  logic     [     Sources-1:0]                 grant;
+  logic                                        sel_valid;
+  logic                                        take;
+  logic     [  RecipWidth-1:0]                 recip;
+  source_t  [     Sources-1:0]                 source;
+  source_t                                     picked;
+  logic     [   CoreWidth-1:0]                 picked_core;
+  control_t                                    control;
 
-  logic     [      Stages-1:0]               valid_q;
-  control_t [      Stages-1:0]               control_q;
-  logic     [  LaneGroups-1:0][  Stages-1:0] lane_enable;
-  logic     [LanesPerCore-1:0][         7:0] feature;
-  logic     [LanesPerCore-1:0][AccWidth-1:0] bias;
+  logic     [      Stages-1:0]                 valid_q;
+  control_t [      Stages-1:0]                 control_q;
+  logic     [  LaneGroups-1:0][    Stages-1:0] lane_enable;
+  logic     [LanesPerCore-1:0][           7:0] feature;
+  logic     [LanesPerCore-1:0][  AccWidth-1:0] bias;
+  logic     [  LaneGroups-1:0][ScaleWidth-1:0] scale_q;
 
-  logic     [             3:0]               bias_block_q;
-  logic                                      release_q;
-  logic     [   CoreWidth-1:0]               release_core_q;
-  logic     [AccSlotWidth-1:0]               release_slot_q;
+  logic     [             3:0]                 bias_block_q;
+  logic                                        release_q;
+  logic     [   CoreWidth-1:0]                 release_core_q;
+  logic     [AccSlotWidth-1:0]                 release_slot_q;
 
   // Hold the pipeline while the ABC write waits
   assign enable = !abc_valid_o || abc_ready_i;
@@ -222,6 +224,16 @@ module gna_simd_final
   end
   assign bias = bias_en_i ? bias_data_i : '0;
 
+  // Copy the scale per lane group, loaded with the operand of its multiply. The copies load
+  // with different groups, so they stay apart and each drives the multipliers of one group.
+  for (genvar group = 0; group < LaneGroups; group++) begin : g_scale
+    always_ff @(posedge clk_i) begin
+      if (lane_enable[group][ScaleStage-1]) begin
+        scale_q[group] <= agg_scale_i;
+      end
+    end
+  end
+
   for (genvar lane = 0; lane < LanesPerCore; lane++) begin : g_lane
     gna_simd_requant u_requant (
         .clk_i     (clk_i),
@@ -230,7 +242,7 @@ module gna_simd_final
         .contrib_i (control.contrib),
         .zero_fix_i(control.zero_fix),
         .recip_i   (control_q[0].recip),
-        .scale_i   (agg_scale_i),
+        .scale_i   (scale_q[lane/GroupLanes]),
         .shift_i   (agg_shift_i),
         .bias_i    (bias[lane]),
         .relu_i    (relu_en_i),
