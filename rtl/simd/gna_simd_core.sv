@@ -275,45 +275,36 @@ module gna_simd_core
   assign add_en   = add_valid_q && active_q[add_slot_q];
   assign add_done = (count_q[add_slot_q] + 1'b1) == expected_q[add_slot_q];
 
-  // Add or max a product into an accumulator in halves, so the carry and the compare of the
-  // high half do not wait for the low half
-  function automatic acc_t combine(acc_t old, acc_t product, logic take_max);
+  // Add or max in halves, so the carry and the compare of the high half do not wait for the
+  // low half. This loop closes in one cycle for back-to-back beats to one block.
+  for (genvar lane = 0; lane < LanesPerCore; lane++) begin : g_add
+    acc_t        product;
+    acc_t        stored;
+    acc_t        old;
     logic [16:0] low_sum;
     logic [15:0] high_sum;
     logic [15:0] high_carry_sum;
-    logic        product_greater;
-    low_sum = {1'b0, old[15:0]} + {1'b0, product[15:0]};
-    high_sum = old[31:16] + product[31:16];
-    high_carry_sum = old[31:16] + product[31:16] + 16'd1;
-    product_greater = ($signed(product[31:16]) > $signed(old[31:16])) ||
-        ((product[31:16] == old[31:16]) && (product[15:0] > old[15:0]));
-    if (take_max) begin
-      return product_greater ? product : old;
-    end
-    return {low_sum[16] ? high_carry_sum : high_sum, low_sum[15:0]};
-  endfunction
+    logic        high_greater;
+    logic        high_equal;
+    logic        low_greater;
 
-  // Combine the product with the forwarded sum and with the stored word side by side, and
-  // choose after the add. Back-to-back beats to one block close a loop through the sum in one
-  // cycle, and the select's wide fan-out would otherwise sit in front of the adder.
-  for (genvar lane = 0; lane < LanesPerCore; lane++) begin : g_add
-    acc_t product;
-    acc_t stored;
-    acc_t from_sum;
-    acc_t from_stored;
-
-    assign product     = acc_t'(product_q[lane]);
-    assign stored      = add_saved_q[lane/GroupLanes] ? add_old_q[lane] : acc_rdata[lane];
-    assign from_sum    = combine(sum_q[lane], product, agg_op_i == AGG_MAX);
-    assign from_stored = combine(stored, product, agg_op_i == AGG_MAX);
+    assign product        = acc_t'(product_q[lane]);
+    assign stored         = add_saved_q[lane/GroupLanes] ? add_old_q[lane] : acc_rdata[lane];
+    assign old            = add_forward_q[lane/GroupLanes] ? sum_q[lane] : stored;
+    assign low_sum        = {1'b0, old[15:0]} + {1'b0, product[15:0]};
+    assign high_sum       = old[31:16] + product[31:16];
+    assign high_carry_sum = old[31:16] + product[31:16] + 16'd1;
+    assign high_greater   = $signed(product[31:16]) > $signed(old[31:16]);
+    assign high_equal     = product[31:16] == old[31:16];
+    assign low_greater    = product[15:0] > old[15:0];
 
     always_comb begin
       if (add_first_q[lane/GroupLanes]) begin
         add_sum[lane] = product;
-      end else if (add_forward_q[lane/GroupLanes]) begin
-        add_sum[lane] = from_sum;
+      end else if (agg_op_i == AGG_MAX) begin
+        add_sum[lane] = (high_greater || (high_equal && low_greater)) ? product : old;
       end else begin
-        add_sum[lane] = from_stored;
+        add_sum[lane] = {low_sum[16] ? high_carry_sum : high_sum, low_sum[15:0]};
       end
     end
   end
