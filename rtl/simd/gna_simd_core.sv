@@ -110,17 +110,23 @@ module gna_simd_core
   logic      [  LaneGroups-1:0]                       part_groups_q;
   part_t     [LanesPerCore-1:0]                       part_low_q;
   part_t     [LanesPerCore-1:0]                       part_high_q;
-  logic                                               forward_add;
-  logic                                               forward_sum;
+  logic      [   WordWidth-1:0]                       beat_word;
+  logic                                               beat_first;
+  logic                                               near_add;
+  logic                                               near_sum;
+  logic                                               near_write;
+  logic      [  LaneGroups-1:0]                       part_first_q;
+  logic      [  LaneGroups-1:0]                       part_from_add_q;
+  logic      [  LaneGroups-1:0]                       part_from_sum_q;
+  logic      [  LaneGroups-1:0]                       part_from_saved_q;
+  acc_t      [LanesPerCore-1:0]                       saved_q;
   logic                                               add_valid_q;
   logic      [AccSlotWidth-1:0]                       add_slot_q;
   logic      [             1:0]                       add_block_q;
   logic      [  LaneGroups-1:0]                       add_groups_q;
   logic      [  LaneGroups-1:0]                       add_first_q;
-  logic      [  LaneGroups-1:0]                       add_forward_q;
-  logic      [  LaneGroups-1:0]                       add_saved_q;
   product_t  [LanesPerCore-1:0]                       product_q;
-  acc_t      [LanesPerCore-1:0]                       add_old_q;
+  acc_t      [LanesPerCore-1:0]                       old_q;
   logic                                               add_en;
   logic                                               add_done;
   acc_t      [LanesPerCore-1:0]                       add_sum;
@@ -213,12 +219,46 @@ module gna_simd_core
     end
   end
 
-  // Sum the product and read the accumulator. A beat right behind another to the same block
-  // takes that sum in the add stage. A beat two behind meets the write of that sum, so it
-  // saves the sum being written instead of reading the word while it is written.
-  assign forward_add = add_en && (add_slot_q == part_slot_q) && (add_block_q == part_block_q);
-  assign forward_sum = sum_valid_q && (sum_slot_q == part_slot_q) && (sum_block_q == part_block_q);
+  // Find where the old sum of the block comes from, reading the word while the product is
+  // formed. The beat one ahead of the same block gives its sum from the add stage and the beat
+  // two ahead its registered sum. The beat three ahead is written in this cycle, so its sum is
+  // saved instead of reading the word while it is written.
+  assign beat_word  = {beat_slot_q, beat_block_q};
+  assign beat_first = !contrib_q[beat_slot_q][beat_block_q];
+  assign near_add   = part_valid_q && ({part_slot_q, part_block_q} == beat_word);
+  assign near_sum   = add_en && ({add_slot_q, add_block_q} == beat_word);
+  assign near_write = sum_valid_q && ({sum_slot_q, sum_block_q} == beat_word);
 
+  // Keep the selects per lane group, each loaded with its group, so that each drives only the
+  // lanes of its group
+  for (genvar group = 0; group < LaneGroups; group++) begin : g_select
+    always_ff @(posedge clk_i) begin
+      if (beat_valid_q && beat_groups_q[group]) begin
+        part_first_q[group]      <= beat_first;
+        part_from_add_q[group]   <= near_add;
+        part_from_sum_q[group]   <= !near_add && near_sum;
+        part_from_saved_q[group] <= !near_add && !near_sum && near_write;
+      end
+    end
+  end
+
+  for (genvar group = 0; group < LaneGroups; group++) begin : g_saved
+    always_ff @(posedge clk_i) begin
+      if (beat_valid_q && beat_groups_q[group] && near_write) begin
+        saved_q[group*GroupLanes+:GroupLanes] <= sum_q[group*GroupLanes+:GroupLanes];
+      end
+    end
+  end
+
+  // Read the word only for a later beat of the block without a nearer source
+  assign acc_read_word = beat_word;
+
+  for (genvar group = 0; group < LaneGroups; group++) begin : g_acc_read
+    assign acc_read[group] = beat_valid_q && beat_groups_q[group] && !beat_first && !near_add
+        && !near_sum && !near_write;
+  end
+
+  // Sum the product and register the old sum from its source
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin
       add_valid_q <= 1'b0;
@@ -235,40 +275,36 @@ module gna_simd_core
     end
   end
 
-  // Keep the operand selects per lane group, each loaded with its group, so that each drives
-  // only the lanes of its group
-  for (genvar group = 0; group < LaneGroups; group++) begin : g_select
+  for (genvar group = 0; group < LaneGroups; group++) begin : g_first
     always_ff @(posedge clk_i) begin
       if (part_valid_q && part_groups_q[group]) begin
-        add_forward_q[group] <= forward_add;
-        add_saved_q[group]   <= forward_sum;
-        add_first_q[group]   <= !forward_add && !contrib_q[part_slot_q][part_block_q];
+        add_first_q[group] <= part_first_q[group];
       end
     end
   end
 
-  for (genvar lane = 0; lane < LanesPerCore; lane++) begin : g_product
+  for (genvar lane = 0; lane < LanesPerCore; lane++) begin : g_old
+    localparam int unsigned Group = lane / GroupLanes;
+
     always_ff @(posedge clk_i) begin
-      if (part_valid_q && part_groups_q[lane/GroupLanes]) begin
+      if (part_valid_q && part_groups_q[Group]) begin
         product_q[lane] <= product_t'(part_low_q[lane]) + (product_t'(part_high_q[lane]) <<< 8);
       end
     end
-  end
 
-  for (genvar group = 0; group < LaneGroups; group++) begin : g_saved
     always_ff @(posedge clk_i) begin
-      if (part_valid_q && part_groups_q[group] && forward_sum) begin
-        add_old_q[group*GroupLanes+:GroupLanes] <= sum_q[group*GroupLanes+:GroupLanes];
+      if (part_valid_q && part_groups_q[Group] && !part_first_q[Group]) begin
+        if (part_from_add_q[Group]) begin
+          old_q[lane] <= add_sum[lane];
+        end else if (part_from_sum_q[Group]) begin
+          old_q[lane] <= sum_q[lane];
+        end else if (part_from_saved_q[Group]) begin
+          old_q[lane] <= saved_q[lane];
+        end else begin
+          old_q[lane] <= acc_rdata[lane];
+        end
       end
     end
-  end
-
-  // Read the word only for a later beat of the block that takes no forwarded sum
-  assign acc_read_word = {part_slot_q, part_block_q};
-
-  for (genvar group = 0; group < LaneGroups; group++) begin : g_acc_read
-    assign acc_read[group] = part_valid_q && part_groups_q[group]
-        && contrib_q[part_slot_q][part_block_q] && !forward_add && !forward_sum;
   end
 
   // Add or max into the slot block
@@ -276,10 +312,10 @@ module gna_simd_core
   assign add_done = (count_q[add_slot_q] + 1'b1) == expected_q[add_slot_q];
 
   // Add or max in halves, so the carry and the compare of the high half do not wait for the
-  // low half. This loop closes in one cycle for back-to-back beats to one block.
+  // low half. Back-to-back beats to one block close a loop from the old sum register through
+  // the adder into its own input select in one cycle.
   for (genvar lane = 0; lane < LanesPerCore; lane++) begin : g_add
     acc_t        product;
-    acc_t        stored;
     acc_t        old;
     logic [16:0] low_sum;
     logic [15:0] high_sum;
@@ -289,8 +325,7 @@ module gna_simd_core
     logic        low_greater;
 
     assign product        = acc_t'(product_q[lane]);
-    assign stored         = add_saved_q[lane/GroupLanes] ? add_old_q[lane] : acc_rdata[lane];
-    assign old            = add_forward_q[lane/GroupLanes] ? sum_q[lane] : stored;
+    assign old            = old_q[lane];
     assign low_sum        = {1'b0, old[15:0]} + {1'b0, product[15:0]};
     assign high_sum       = old[31:16] + product[31:16];
     assign high_carry_sum = old[31:16] + product[31:16] + 16'd1;
@@ -384,10 +419,12 @@ module gna_simd_core
     end else begin
       if (add_en) begin
         count_q[add_slot_q] <= count_q[add_slot_q] + 1'b1;
-        contrib_q[add_slot_q][add_block_q] <= 1'b1;
         if (add_done) begin
           active_q[add_slot_q] <= 1'b0;
         end
+      end
+      if (beat_valid_q) begin
+        contrib_q[beat_slot_q][beat_block_q] <= 1'b1;
       end
       if (sum_valid_q && sum_done_q) begin
         done_q[sum_slot_q] <= 1'b1;
