@@ -14,7 +14,8 @@ module gna_ram_1r1w_checker #(
 );
 
   // Check from the second edge on and only with known enables. The wrapper sees no
-  // reset, and at the first edge its enables come from registers not yet reset.
+  // reset, and at the first edge its enables and addresses come from registers not
+  // yet reset.
   if (!SameWordRead) begin : g_same_word
     same_word_read :
     assert property (@(posedge clk_i) disable iff ($isunknown({we_i, re_i}))
@@ -24,12 +25,12 @@ module gna_ram_1r1w_checker #(
 
   write_address_in_range :
   assert property (@(posedge clk_i) disable iff ($isunknown(we_i))
-      (we_i == '0) || (32'(waddr_i) < Depth))
+      1'b1 |=> (we_i == '0) || (32'(waddr_i) < Depth))
   else $error("gna_ram_1r1w: write address out of range");
 
   read_address_in_range :
   assert property (@(posedge clk_i) disable iff ($isunknown(re_i))
-      (re_i == '0) || (32'(raddr_i) < Depth))
+      1'b1 |=> (re_i == '0) || (32'(raddr_i) < Depth))
   else $error("gna_ram_1r1w: read address out of range");
 
 endmodule
