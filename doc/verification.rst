@@ -85,7 +85,9 @@ tagged ``ci``, and ``make test-all`` runs all of them.
      - ``disperse_threshold``, ``disperse_zero_chunk``,
        ``review_max_zero_chunk``
    * - Zero skipping and bitmaps
-     - ``skip_bitmaps``, ``skip_chain``, ``combine_first_skip``
+     - ``skip_bitmaps``, ``skip_chain``, ``combine_first_skip``,
+       ``skip_bitmap_retag`` (bitmap lookups that return to a cache set
+       one cycle after its miss)
    * - Combine-first order
      - ``combine_first_relu_bias``, ``combine_first_max``,
        ``review_combine_first_bias_saturation``, ``review_max_orders``
