@@ -200,3 +200,66 @@ had no part in it.
        both copies.
      - The SIMD core checker's assertion that no disabled lane group is
        enabled, ``dims_16``, and ``gna_simd_core_tb`` test ``row_lengths_16``
+
+Code review of the RTL
+----------------------
+
+A code review of the RTL and synthesis of each unit alone found the following.
+Each row gives the finding, its severity, the fix and the test or run that
+covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Finding
+     - Severity
+     - Fix
+     - Covering test or run
+   * - Two paths missed 450 MHz on logic alone: the pass configuration and the
+       tile queue fed the combination scheduler's row and bitmap addresses
+       directly.
+     - medium
+     - Both are registered ahead of the address adds.
+     - ``make synth SYNTH_TOPS=gna_comb`` (layout estimate +4 ps), and every
+       combination case
+   * - Two stages of the edge sampler missed 450 MHz on logic alone, its 32-bit
+       adds built as one ripple chain, and the bitmap cache's lookup missed by
+       53 ps.
+     - medium
+     - The sampler's adds take their halves apart with a carry select, its
+       multiply uses smaller partial products, and the bitmap cache retags a
+       set one cycle after its miss with a forward to the next lookup.
+     - ``make synth SYNTH_TOPS=gna_edge`` (no failing endpoint, worst +147 ps),
+       ``sampling_limits``, ``skip_bitmap_retag`` and the edge checker's
+       comparison of the delayed retag with an immediate one
+   * - The specification did not say which of a read error and a write error
+       of the same cycle is reported first, and the write error path was one
+       stage shorter, so the write error won.
+     - medium
+     - The read error is reported first and kept. The memory interface delays
+       write errors, and the status write's response with them, by one cycle,
+       so that errors taken at the ports in one cycle reach the command unit
+       together.
+     - ``err_collision`` (the memory model releases a held read error and a
+       held write error in one cycle), ``err_status``
+   * - The interrupt monitor did not check that irq_o stays low while every
+       pending cause is masked.
+     - low
+     - The monitor follows IRQ_STATUS and IRQ_ENABLE through the APB accesses
+       and checks irq_o against them.
+     - ``irq_mask``, which masks and unmasks pending causes
+   * - The coverage build ran from zero state while the simulator runs from a
+       random state.
+     - low
+     - The coverage build runs every case from a random initial state.
+     - ``make coverage``
+   * - The two RAM wrappers repeated their macro-shape picker, and the edge
+       unit's row-pointer walk and its index and weight streams each carried the
+       same reserved-slot tracker.
+     - low
+     - The shape table and picker live in one package, and one slot tracker
+       with its own bound checker serves the row-pointer walk, both beat
+       streams and the bitmap cache's fill slots.
+     - ``make lint``, ``make synth`` and every top-level case
+
