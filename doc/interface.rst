@@ -882,9 +882,7 @@ unless its instance forwards or discards that read.
        one read by the accumulation and one by the drain, so a drain never
        takes a read from the beats, which cannot be stalled.
    * - Combination array feed
-     - Row skew buffers, current and next block of each of the 32 array rows
-     - 16,384 each
+     - Row skew buffers, current block of each of the 32 array rows
+     - 16,384
      - The current blocks are the array's operand pipeline, read by all 32 rows
-       in every cycle. The next blocks are a prefetch buffer, which two rows can
-       load from in one cycle. They are held in flip-flops as an exception to
-       the rule.
+       in every cycle. The next blocks are in RAM.

@@ -75,7 +75,7 @@ tagged ``ci``, and ``make test-all`` runs all of them.
    * - Isolated vertices and sampling
      - ``degree_zero``, ``sampling_limits``, ``cov_mean_high_degree``
    * - Row and output widths, tiles
-     - ``dims_16``, ``dims_144``, ``dims_4000``, ``dims_4096``,
+     - ``dims_16``, ``dims_80``, ``dims_144``, ``dims_4000``, ``dims_4096``,
        ``dout_1024``, ``dout_odd16``, ``multi_tile``, ``interval_32n17``,
        ``cov_tile_sizes``
    * - Weight streaming and combination back-pressure
@@ -213,8 +213,8 @@ wrappers.
      - ``rtl/comb/gna_comb_skew.sv``
      - ``next_q``, 32 x 512
      - 16,384
-     - Flip-flops, an exception to the rule (prefetch read by two rows in one
-       cycle)
+     - RAM, two 16 x 512 two-port RAMs by row parity. Row 0's next block and
+       two 512-bit stage registers stay in flip-flops
    * - Combination array
      - ``rtl/comb/gna_comb_skew.sv``
      - ``block_q``, 32 x 512
