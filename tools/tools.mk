@@ -66,3 +66,12 @@ EQ_CMD = $(EQ_TOOL) --config
 
 # Simulation command that takes a file list as its last word
 SIM_CMD_FILELIST = $(SIM_TOOL) sim --top gna_tb --cache $(abspath $(BUILD)/sim-cache) $(SIM_RANDOM_STATE) -f
+
+# Gate-level simulation of the synthesized top: four-state from X, timing
+# paths and checks off, with the platform's RVT cell models
+GL_PLATFORM ?= $(FLOW_HOME)/platforms/asap7
+GL_CELL_MODELS = $(addprefix $(GL_PLATFORM)/verilog/stdcell/asap7sc7p5t_, \
+  SEQ_RVT_TT_220101.v INVBUF_RVT_TT_201020.v SIMPLE_RVT_TT_201020.v \
+  AO_RVT_TT_201020.v OA_RVT_TT_201020.v)
+GL_SIM_CMD = $(SIM_TOOL) sim -nospecify --timescale 1ns/1ps -f $(abspath $(BUILD)/gl/tb.f) \
+  --top gna_tb --cache $(abspath $(BUILD)/gl/sim-cache)
