@@ -12,7 +12,7 @@ RTL_F := rtl/gna.f
 CHECK_F := rtl/gna_checkers.f
 TB_F := dv/tb/tb.f
 
-.PHONY: ci lint elab test test-all unit formal synth clean
+.PHONY: ci lint elab test test-all unit formal synth gl clean
 
 ci: lint elab formal coverage mutants test
 
@@ -92,6 +92,27 @@ formal:
 # Full-size synthesis and timing, see tools/README.rst
 synth: | $(BUILD)
 	@$(SYNTH_CMD)
+
+# One top-level case on the synthesized netlist of gna_top, from X, with the
+# check that the control outputs are known after reset, see dv/gl/README.rst
+GL_DIR := $(BUILD)/gl
+GL_NETLIST ?= $(SYNTH_DIR)/gna_top/gna_top.v
+GL_CASE ?= dims_16
+GL_TIMEOUT ?= 3600
+
+gl: | $(BUILD)
+	@for file in $(GL_NETLIST) $(GL_CELL_MODELS); do \
+	  test -f $$file || { echo "gl: missing $$file (the netlist comes from make synth SYNTH_TOPS=gna_top)"; exit 1; }; \
+	done
+	mkdir -p $(GL_DIR)
+	$(PYTHON) dv/flatten_filelist.py dv/gl/gl.f > $(GL_DIR)/tb.f
+	printf '%s\n' $(abspath $(GL_NETLIST)) $(GL_CELL_MODELS) >> $(GL_DIR)/tb.f
+	SIM_CMD="$(GL_SIM_CMD)" $(PYTHON) dv/run_tests.py $(GL_CASE) --no-model-check \
+	  --timeout $(GL_TIMEOUT) --build $(GL_DIR)/tests
+	@line=$$(grep '^GL known outputs' $(GL_DIR)/tests/$(GL_CASE)/sim.log); \
+	echo "gl: $${line:-no result line of the known-output check}"; \
+	echo "$$line" | grep -Eq ': [1-9][0-9]* cycles checked after reset, 0 with ' || \
+	  { echo "gl: known-output check failed"; exit 1; }
 
 # Line and branch coverage of every case in a Verilator build, see dv/coverage/
 COV_DIR := $(BUILD)/cov
