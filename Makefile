@@ -109,7 +109,11 @@ gl: | $(BUILD)
 	printf '%s\n' $(abspath $(GL_NETLIST)) $(GL_CELL_MODELS) >> $(GL_DIR)/tb.f
 	SIM_CMD="$(GL_SIM_CMD)" $(PYTHON) dv/run_tests.py $(GL_CASE) --no-model-check \
 	  --timeout $(GL_TIMEOUT) --build $(GL_DIR)/tests
-	@line=$$(grep '^GL known outputs' $(GL_DIR)/tests/$(GL_CASE)/sim.log); \
+	@start=$$(grep '^GL start' $(GL_DIR)/tests/$(GL_CASE)/sim.log); \
+	echo "gl: $${start:-no start line of the known-output check}"; \
+	echo "$$start" | grep -Eq ': [1-9][0-9]* of ' || \
+	  { echo "gl: the run did not start from X"; exit 1; }; \
+	line=$$(grep '^GL known outputs' $(GL_DIR)/tests/$(GL_CASE)/sim.log); \
 	echo "gl: $${line:-no result line of the known-output check}"; \
 	echo "$$line" | grep -Eq ': [1-9][0-9]* cycles checked after reset, 0 with ' || \
 	  { echo "gl: known-output check failed"; exit 1; }

@@ -28,6 +28,8 @@ module gna_gl_known_check (
   };
 
   logic            [NumOutputs-1:0] outputs;
+  logic            [NumOutputs-1:0] outputs_at_start;
+  bit                               start_seen;
   bit                               reset_seen;
   longint unsigned                  cycles_checked;
   longint unsigned                  cycles_unknown;
@@ -35,9 +37,16 @@ module gna_gl_known_check (
   assign outputs = {irq_i, pready_i, pslverr_i, arvalid_i, rready_i, awvalid_i, wvalid_i, bready_i};
 
   initial begin
+    start_seen = 1'b0;
     reset_seen = 1'b0;
     cycles_checked = 0;
     cycles_unknown = 0;
+  end
+
+  // Keep the outputs from before reset is first asserted, to show the start from X
+  always @(negedge rst_ni) begin
+    if (!start_seen) outputs_at_start = $sampled(outputs);
+    start_seen = 1'b1;
   end
 
   // Arm at the first clock edge in reset
@@ -68,8 +77,15 @@ module gna_gl_known_check (
     end
   end
 
-  // Report the coverage of the check, which the make target reads
+  // Report the start state and the coverage of the check, which the make target reads
   final begin
+    int unsigned unknown_at_start;
+    unknown_at_start = 0;
+    for (int unsigned i = 0; i < NumOutputs; i++) begin
+      if ($isunknown(outputs_at_start[i])) unknown_at_start++;
+    end
+    $display("GL start: %0d of %0d control outputs unknown before reset is first asserted",
+             unknown_at_start, NumOutputs);
     $display("GL known outputs: %0d cycles checked after reset, %0d with an unknown output",
              cycles_checked, cycles_unknown);
   end
