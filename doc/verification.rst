@@ -249,6 +249,19 @@ that it forwards or discards that read (the window tag store and the merge
 buffer). The wrapper's simulation model returns unknown data for such a read in
 every case, so a missing forward shows up as wrong data.
 
+Gate-level run
+--------------
+
+``make gl`` runs ``dims_16`` on the netlist of ``make synth SYNTH_TOPS=gna_top``
+instead of the RTL, through the same testbench and model, in four states and
+without timing, so every register of the netlist starts at X. The platform's
+macros have no simulation models, so ``dv/gl/`` holds behavioural models of the
+ones the netlist places, whose read data is unknown after an edge without a
+read and for a word written in the same cycle. A bound check fails the run if
+any control output of the top (every AXI valid and ready, ``pready_o``,
+``pslverr_o`` and ``irq_o``) is unknown in a cycle after reset. See
+``dv/gl/README.rst``. The run is outside ``make ci``.
+
 Mutants
 -------
 

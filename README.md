@@ -42,8 +42,14 @@ runs on one clock, 450 MHz in ASAP7.
   to four beats a cycle.
 - Zero-block skipping from per-vertex bitmaps: zero blocks are never fetched.
 - Ping-pong aggregation buffer handed over only when full.
+- Weights of a matrix larger than the 128 KiB weight buffer stream by the beat
+  through a 256-beat landing buffer in 16-beat bursts, one row behind the array.
 - 64 outstanding AXI reads with out-of-order returns, bursts split at 4 KiB,
   weighted arbitration with programmable shares and per-client ID quotas.
+- Storage for low power: every array over 4,096 bits is in SRAM or
+  register-file macros, including the SIMD accumulators (two copies per core,
+  so the drain never stalls a beat), the gather staging and the FIFOs, and
+  macros that hold only lanes past a row's end stay disabled.
 - Performance counters for every target below.
 
 The specification of ports, registers, descriptor, memory formats and
@@ -56,7 +62,7 @@ arithmetic is [doc/interface.rst](doc/interface.rst). The design review is
 | Folder | Contents |
 | --- | --- |
 | `rtl/` | Design, one folder per unit, file lists `gna.f` (design) and `gna_checkers.f` (bound assertions) |
-| `dv/` | Testbench (`tb/`), reference model (`model/`), generators (`gen/`), test cases (`tests/cases/`), unit testbench of the memory interface (`unit/mem/`), mutant table (`mutants/`) |
+| `dv/` | Testbench (`tb/`), reference model (`model/`), generators (`gen/`), test cases (`tests/cases/`), unit testbenches of the memory interface, the FIFO and the SIMD core (`unit/`), mutant table (`mutants/`) |
 | `formal/` | Proofs of the buffer coordinator, the split slot table and the read ID pool |
 | `syn/` | Timing constraints |
 | `doc/` | Specification, design review and verification plan |
@@ -72,17 +78,18 @@ The test command is `make ci`, which runs:
 | `make lint` | Verilator `-Wall` and slang on the design with its checkers; waivers in `rtl/lint/waivers.vlt`, each with its reason |
 | `make elab` | Synthesis read of `gna_top`, refusing latches, combinational loops and undriven or multiply driven nets |
 | `make formal` | SymbiYosys proofs at small sizes (buffer coordinator, split slot table, read ID pool) |
-| `make coverage` | Every top-level case in a Verilator build with line and branch coverage, failing below 90%; exclusions in `dv/coverage/exclusions.txt`, each with its reason |
+| `make coverage` | Every top-level case in a Verilator build with line and branch coverage, each from a random initial state, failing below 90%; exclusions in `dv/coverage/exclusions.txt`, each with its reason |
 | `make mutants` | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each against its catching test |
-| `make test` | The memory interface's unit testbench and the top-level cases tagged `ci`, each from a random register state, against the reference model, including the four performance-target cases |
+| `make test` | The unit testbenches (`make unit`: memory interface, FIFO, SIMD core) and the top-level cases tagged `ci`, each from a random register state, against the reference model, including the performance-target cases |
 
 Further targets: `make test-all` runs every top-level case but the whole
-dataset graphs, `make datasets` runs those, `make perf` runs the cases that
-measure the performance targets, and `make synth` synthesizes and times the
-design (unit by unit, or the whole top with `SYNTH_TOPS=gna_top`). You need
-Python 3 with NumPy and SciPy, Verilator, slang, SymbiYosys with eqy and the
-tools listed in `tools/README.rst`. See [doc/verification.rst](doc/verification.rst)
-for the test plan.
+dataset graphs, `make datasets` runs those, `make gl` runs one case on the
+synthesized netlist of the top (see `dv/gl/README.rst`), `make perf` runs the
+cases that measure the performance targets, and `make synth` synthesizes and
+times the design (unit by unit, or the whole top with `SYNTH_TOPS=gna_top`).
+You need Python 3 with NumPy and SciPy, Verilator, slang, SymbiYosys with eqy
+and the tools listed in `tools/README.rst`. See
+[doc/verification.rst](doc/verification.rst) for the test plan.
 
 The top-level testbench drives the block through its APB port and answers its
 AXI port from a memory model with random latency, out-of-order and interleaved
@@ -98,12 +105,14 @@ count at the ports. A missed target fails the case.
 
 | Figure | Target | Measured | Run |
 | --- | --- | --- | --- |
-| Lane utilization, disperse mode | at least 85% | 90.4% (window hit rate 88.7%) | `perf_lane_utilization` |
-| Lane utilization, concentrated only | reported | 85.9% (window hit rate 89.6%) | `perf_lane_utilization` |
-| Read channel busy on window misses | at least 85% | 92.5% | `perf_read_busy` |
-| Feature bytes, half the blocks zero, against skipping off | at most 55% | 49.9% | `perf_feature_bytes` |
+| Lane utilization, disperse mode | at least 85% | 90.1% (window hit rate 88.8%) | `perf_lane_utilization` |
+| Lane utilization, concentrated only | reported | 84.7% (window hit rate 89.9%) | `perf_lane_utilization` |
+| Read channel busy on window misses | at least 85% | 92.7% | `perf_read_busy` |
+| Feature bytes, half the blocks zero, against skipping off | at most 55% | 49.8% | `perf_feature_bytes` |
 | Array enable, d_in = 16 (40 tiles) | at most 3,200 cycles | 1,817 cycles | `perf_array_enable` |
 | Array enable, d_in = 3,712 (one isolated tile) | at most 3,776 cycles | 3,763 cycles | `perf_array_enable` |
+| Weight wait, Citeseer's layer (d_in = 3,712, d_out = 64, six tiles) | at most 10% of MAC cycles | 0.0% (0 of 44,544) | `perf_weight_stream_citeseer` |
+| Weight wait, d_in = 4,096, d_out = 64 (six tiles) | at most 10% of MAC cycles | 0.0% (0 of 49,152) | `perf_weight_stream_4096` |
 
 The lane-utilization graph has 4,096 vertices with power-law degrees (average
 8, maximum 64 times the average) and 256-byte rows, numbered so that each
@@ -112,7 +121,14 @@ place them, so that the 1,024-row window holds them. The read-busy graph has
 16,384 vertices with random sources, dense 256-byte rows and a read latency
 uniform in 100 to 250 cycles, so nearly every request misses the window. The
 feature-bytes run zeroes half of the 64-byte blocks at random and compares the
-same job with and without skipping.
+same job with and without skipping. The two weight-stream runs have a read
+latency uniform in 100 to 250 cycles. While the weights stream, the testbench
+counts 0.288 and 0.282 weight beats per cycle at the ports over the span of the
+weight reads, and the combination engine is busy for 1.83 and 1.86 times its
+MAC cycles, because it also counts the weight loads before the first tile is
+full. A second batch of each run leaves the weight client one read ID, and there
+WEIGHT_WAIT must count the array's waits, which it does (5.0 and 5.1 times the
+MAC cycles).
 
 Every case reports its aggregation and combination cycle split. The three
 dataset shapes run over the whole graph in both job orders under `make
@@ -120,51 +136,97 @@ datasets`, with ReLU and the self term, bit for bit against the model:
 
 | Graph | Order | Aggregation cycles | Combination cycles |
 | --- | --- | --- | --- |
-| IMDB-BIN (2,647 vertices, 28,624 edges, d = 144, d_out = 64, mean) | aggregate first | 52,109 | 24,629 |
-| | combine first | 42,299 | 27,229 |
-| Cora (2,708 vertices, 10,556 edges, d = 1,440, d_out = 128, sum) | aggregate first | 487,624 | 503,083 |
-| | combine first | 488,863 | 499,447 |
-| Citeseer (3,327 vertices, 9,104 edges, d = 3,712, d_out = 64, sum) | aggregate first | 1,751,916 | 1,773,947 |
-| | combine first | 1,404,444 | 1,418,543 |
+| IMDB-BIN (2,647 vertices, 28,624 edges, d = 144, d_out = 64, mean) | aggregate first | 52,129 | 24,506 |
+| | combine first | 42,301 | 26,903 |
+| Cora (2,708 vertices, 10,556 edges, d = 1,440, d_out = 128, sum) | aggregate first | 481,928 | 497,608 |
+| | combine first | 489,868 | 500,494 |
+| Citeseer (3,327 vertices, 9,104 edges, d = 3,712, d_out = 64, sum) | aggregate first | 1,053,665 | 1,061,183 |
+| | combine first | 777,981 | 780,930 |
 
-The two engines overlap, so the figures are not additive. At d = 1,440 and
-above, the combination engine sets the pace and the aggregation engine waits
-for free buffer banks.
+The two engines overlap, so the figures are not additive. Weights now stream
+one row behind the array, so Citeseer's layer, which alternated weight loads
+and compute before (1,773,947 combination cycles aggregate first), is bound by
+aggregation. Cora's layer (d_in = 1,440, d_out = 128) is bound by combination,
+and the aggregation engine waits for free buffer banks.
 
-`make coverage` measured 99.8% of the RTL's lines and 99.3% of its branches,
-and all 30 rows of `make mutants` are killed, proven equivalent or waived with
-a reason.
+`make synth` synthesizes each unit alone at the slow corner (see
+`tools/README.rst`). Moving every array over 4,096 bits into macros changed the
+units as follows. The estimate is the synthesis tool's estimate of the layout,
+with buffer trees. The worst slack is of the netlist as it stands, without the
+buffers that layout adds to nets of high fan-out.
+
+| Unit | Cells before | Cells after | Registers before | Registers after | Cell area before (um2) | Cell area after (um2) | Macros before | Macros after | Estimate slack (ps) | Worst slack, unrepaired (ps) |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| gna_simd | 1,649,429 | 620,239 | 352,538 | 98,754 | 240,826 | 87,953 | 80 | 440 | +11 | -1,782 |
+| gna_comb | 826,143 | 653,068 | 184,622 | 133,168 | 122,114 | 96,635 | 96 | 155 | +2 | -226 |
+| gna_gather | 327,140 | 90,770 | 88,783 | 20,616 | 48,656 | 12,767 | 64 | 112 | +4 | -1,067 |
+| gna_edge | 55,637 | 55,461 | 14,320 | 14,460 | 8,133 | 8,189 | 68 | 68 | +137 | +147 |
+| gna_sched | 41,047 | 41,047 | 9,730 | 9,730 | 5,880 | 5,880 | 4 | 4 | +2 | +77 |
+| gna_mem | 26,257 | 26,501 | 6,746 | 6,785 | 3,671 | 3,693 | 28 | 28 | +8 | -168 |
+| gna_abc | 20,661 | 20,661 | 4,769 | 4,769 | 3,151 | 3,151 | 32 | 32 | +92 | +22 |
+| gna_cmd | 12,271 | 12,546 | 3,196 | 3,229 | 1,733 | 1,758 | 0 | 0 | +3 | +71 |
+
+The figures before are of the design with its accumulators, gather staging and
+FIFOs in flip-flops, synthesized with the register-array limit raised to 32,768
+bits; synthesis now runs with the limit at 4,096 bits. The macro area of the
+three changed units went from 161,409 to 204,101 um2.
+
+`make coverage` measured 99.8% of the RTL's lines and 99.4% of its branches,
+from a random initial state, and all 30 rows of `make mutants` are killed,
+proven equivalent or waived with a reason.
 
 ## Known issues
 
-- Timing at 450 MHz is not shown to close. After two rounds of synthesis of
-  the whole design and pipelining, `make synth SYNTH_TOPS=gna_top` gives
-  2.93 million cells (431,740 um2 of cells and 372 macros of 262,631 um2), and
-  the synthesis tool's layout estimate meets the 2,222 ps clock with 31 ps to
-  spare. Timed as it stands, without the buffers that layout adds, the netlist
-  has 81 failing endpoints, worst -755 ps. All but four of their groups lose
-  more on nets of high fan-out than they miss by. The four that miss on logic
-  alone, by 37 ps at most, are the command unit's configuration to the
-  combination scheduler's row address, two stages of the edge sampler, and the
-  combination tile queue to its bitmap base.
-- Layout (`make pnr`), equivalence of routed netlists and the gate-level run
-  from unknown state are not run; they belong to a release, not to this
-  landing. Hold at the fast corner, checked before clock-tree synthesis, misses
-  by 17 to 53 ps in every unit, on short paths that layout's hold repair is
-  expected to fix; this is unverified.
-- The gather staging and the write-back row FIFO (up to 18,752 bits) are
-  flip-flop FIFOs, so synthesis runs with its register-array limit raised to
-  32,768 bits.
-- When the weight matrix does not fit in the weight buffer, the loader keeps
-  at most 32 weight beats in flight, about 0.18 beat per cycle at a read
-  latency of 100 to 250 cycles against the 0.5 the plan budgets. Layers such as
-  Cora's (d_in 1,440, d_out 128) are then combination-bound.
-- Under synthesis the 1R1W macros leave a read of the word being written in the
-  same cycle undefined. The SIMD merge unit forwards such reads; the other
-  units have not been checked for reliance on it.
-- The memory interface holds a read error and a write error of the same cycle
-  in a small queue. The specification does not say which one is reported first,
-  so no case covers the collision.
+- Timing at 450 MHz is shown only by the synthesis tool's layout estimate.
+  Every unit synthesized alone meets it (table above), but with only 2 to
+  11 ps to spare in six of the eight units. Timed as they stand, without the buffers
+  that layout adds, gna_simd (-1,782 ps, 9,292 failing endpoints, mostly the
+  fan-out of the accumulator RAMs' address and enable nets), gna_gather
+  (-1,067 ps), gna_comb (-226 ps) and gna_mem (-168 ps) fail. The control nets
+  of high fan-out (stop, flush, pass start and pass configuration) are not yet
+  distributed through registered copies near their loads.
+  `make synth SYNTH_TOPS=gna_top` gives 1,507,250 cells (218,619 um2 of cells
+  and 839 macros of 305,323 um2, against 2.93 million cells before the storage
+  change), and the estimate meets the 2,222 ps clock with 13 ps to spare.
+  Unrepaired, the whole top has 9,447 failing endpoints in 64 groups, worst
+  -1,388 ps. All but eight groups lose more on nets of high fan-out than they
+  miss by. The eight that miss on logic alone, by 48 ps at most, are the
+  combination scheduler's 40-bit bitmap-base and row-address adds (three
+  groups, up to 48 ps), and by 12 ps or less the finalization's control into its
+  mean multiply, the pass configuration into the write-back's row FIFO stage and
+  row address, the buffer coordinator's oldest bank into the bypass map address,
+  and the weight loader's state into its ring count. The four groups of the
+  previous landing that missed on logic alone no longer fail. Runs differ by
+  tens of ps: the same top before the last change to the array feed met the
+  estimate by 75 ps, with four different groups missing on logic alone by up
+  to 41 ps.
+- Layout (`make pnr`) and the equivalence of routed netlists are not run; they
+  belong to a release. Hold at the fast corner is unchecked.
+  `make gl` runs `dims_16` on the synthesized netlist of `gna_top` from X,
+  with the platform's cell models and behavioural models of the macros, and it
+  passes with the same memory image, counters and cycle counts as the RTL, and
+  every control output known in every cycle after reset. It runs without
+  timing, and only one case on one seed.
+- The array feed keeps the next block of each array row in two RAM banks by
+  row parity, reading a row's block one cycle early when two rows of one bank
+  switch together. This relies on two properties of the combination scheduler
+  and its fetch: vertex groups start at least 32 cycles apart, and a row read
+  early is not refilled before it takes its block. The feed's checker asserts
+  both in simulation; they are not proven.
+- When the array waits for weights in the middle of a vertex group, its enable
+  stays on while the operands already in the array drain, so ARRAY_CYCLES can
+  exceed MAC cycles plus 64 per tile (21,483 against 16,512 in
+  `weights_stall`, whose weight reads are throttled). The target holds in every
+  run where WEIGHT_WAIT stays 0, including both weight-stream runs.
+- The weight loader keeps at most 16 requests of 16 beats in flight, so a
+  weight read quota above 16 gains nothing, and a quota below 16 slows the
+  stream below the budget.
+- The scheduler's record slots hold 6,096 bits in eight field arrays of at most
+  3,072 bits each, so they stay in flip-flops under the storage rule as it is
+  applied, one array at a time.
+- The interrupt monitor cannot see when the block sets an IRQ_STATUS bit, so
+  under a partial mask it compares irq_o with IRQ_STATUS & IRQ_ENABLE only in
+  the cycles in which IRQ_STATUS is read.
 - The scheduler's per-core backlog estimate is frozen while its clock is
   stopped. It only steers requests, so this can cost speed, never results.
 - The window-reuse cases `mut_window_shared` and `mut_window_local` bound the
