@@ -23,6 +23,12 @@ sim_random_state = --two-state=random:$(1) --two-state-module $(2)
 # Synthesis lint: no latches, loops, undriven or multiply driven nets
 ELAB_CMD = $(SYNTH_TOOL) lint --top gna_top --rules chip --no-latches --blackbox gna_clock_gate -f rtl/gna.f
 
+# Trace every SV-258 register of the lint to the clock-gate enables that it
+# reaches, with the full list from the findings of gatesyn ref and the cones
+# from Yosys. Fails on a register that reaches no gate enable.
+ELAB_GATES_CMD = $(PYTHON) tools/lint_gates.py --lint-log $(BUILD)/elab.log \
+  --build $(BUILD)/lint-gates --synth-tool $(SYNTH_TOOL)
+
 # Full-size synthesis and timing at the slow corner, in ps. Each top in
 # SYNTH_TOPS is built alone; gna_top keeps the units of SYNTH_UNITS apart.
 SYNTH_UNITS ?= gna_cmd gna_mem gna_edge gna_sched gna_gather gna_simd gna_abc gna_comb
