@@ -12,9 +12,9 @@ RTL_F := rtl/gna.f
 CHECK_F := rtl/gna_checkers.f
 TB_F := dv/tb/tb.f
 
-.PHONY: ci lint elab test test-all unit formal synth gl clean
+.PHONY: ci lint elab elab-gates test test-all unit formal synth gl clean
 
-ci: lint elab formal coverage mutants test
+ci: lint elab-gates formal coverage mutants test
 
 # Verilator and slang on the shipped design, checkers included
 lint:
@@ -33,6 +33,12 @@ lint elab test unit formal: | $(BUILD)
 elab:
 	@echo "elab: synthesis lint of gna_top"
 	$(ELAB_CMD) > $(BUILD)/elab.log 2>&1; status=$$?; cat $(BUILD)/elab.log; exit $$status
+
+# Trace each register that the synthesis lint finds clocking a block to the
+# clock-gate enables that it reaches
+elab-gates: elab
+	@echo "elab-gates: clock-gate enables behind the synthesis lint warnings"
+	$(ELAB_GATES_CMD)
 
 $(BUILD)/tb.f: FORCE | $(BUILD)
 	$(PYTHON) dv/flatten_filelist.py $(RTL_F) $(CHECK_F) $(TB_F) > $@
