@@ -22,7 +22,7 @@ read_slang --top {top} --ignore-assertions --blackboxed-module {gate} -f {fileli
 hierarchy -top {top}
 select -set gates t:{gate}
 select -set enables @gates %ci1:+[en_i] @gates %d
-select -set cone @enables %ci*:-$dff,$aldff[D,EN,CLK,SRST,ARST,AD,ALOAD,SET,CLR]:-{gate}[clk_i,en_i,test_en_i]
+select -set cone @enables %ci*:-{registers}[D,EN,CLK,SRST,ARST,AD,ALOAD,SET,CLR]:-{gate}[clk_i,en_i,test_en_i]
 setattr -set keep 1 @gates
 select -set keep @cone @gates %u
 delete @keep %n t:* %i
@@ -101,6 +101,7 @@ def trace_netlist(args):
     script_path = os.path.join(args.build, "enable_cones.ys")
     with open(script_path, "w") as handle:
         handle.write(YOSYS_SCRIPT.format(top=args.top, gate=GATE_MODULE, filelist=args.filelist,
+                                         registers=",".join(sorted(REGISTER_TYPES)),
                                          json=json_path))
     run([args.yosys, "-q", "-l", os.path.join(args.build, "enable_cones.log"), script_path],
         os.path.join(args.build, "enable_cones.out"))
@@ -143,6 +144,8 @@ def cell_inputs(cell, port, index):
 
 def trace_cones(module):
     cells = module["cells"]
+
+    # Map each bit to the cell output that drives it
     drivers = {}
     for name, cell in cells.items():
         for port, way in cell.get("port_directions", {}).items():
@@ -151,10 +154,11 @@ def trace_cones(module):
                     if isinstance(bit, int):
                         drivers[bit] = (name, port, index)
     gates = sorted(name for name, cell in cells.items() if cell["type"] == GATE_MODULE)
+
+    # Walk back from each enable to registers and gates
     cones = {}
     for gate in gates:
         registers = defaultdict(set)
-        memories = set()
         seen = set()
         stack = [bit for bit in cells[gate]["connections"]["en_i"] if isinstance(bit, int)]
         while stack:
@@ -169,10 +173,8 @@ def trace_cones(module):
             if cell["type"] in REGISTERS_AND_GATES:
                 registers[name].add(bit)
                 continue
-            if cell["type"] == "$memrd_v2":
-                memories.add(cell["parameters"]["MEMID"].lstrip("\\"))
             stack += [b for b in cell_inputs(cell, port, index) if isinstance(b, int)]
-        cones[gate] = (registers, memories)
+        cones[gate] = registers
     return gates, cones
 
 
@@ -195,9 +197,8 @@ def explain(races, module, gates, cones):
         path, line, name = parse_race(race)
         places = defaultdict(set)
         for gate in gates:
-            registers, _ = cones[gate]
-            for register, bits in registers.items():
-                if path not in cells[register].get("attributes", {}).get("src", ""):
+            for register, bits in cones[gate].items():
+                if path + ":" not in cells[register].get("attributes", {}).get("src", ""):
                     continue
                 for bit in bits:
                     for net in names[bit]:
