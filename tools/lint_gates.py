@@ -15,6 +15,7 @@ GATE_MODULE = "gna_clock_gate"
 REGISTER_TYPES = {"$dff", "$aldff", "$adff", "$dffe", "$sdff", "$sdffe", "$adffe", "$aldffe"}
 REGISTERS_AND_GATES = REGISTER_TYPES | {GATE_MODULE}
 BITWISE_TYPES = {"$and", "$or", "$xor", "$xnor", "$not", "$pos", "$buf"}
+CARRY_TYPES = {"$add", "$sub", "$neg", "$mul"}
 
 # Cut the enable cones at registers and gates so that the traced netlist stays small
 YOSYS_SCRIPT = """\
@@ -129,6 +130,8 @@ def cell_inputs(cell, port, index):
             signed = parameters.get(f"{name}_SIGNED", "0").strip("0") != ""
             found += extended(connections[name], index, signed)
         return found
+    if kind in CARRY_TYPES:
+        return [bit for name in inputs for bit in connections[name][:index + 1]]
     if kind == "$bwmux":
         return [connections[name][index] for name in ("A", "B", "S")]
     if kind == "$mux":
