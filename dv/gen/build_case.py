@@ -475,7 +475,7 @@ class CaseBuilder:
         self.model = model
         state = {"halted": False, "irq": 0, "err": (0, 0, 0, 0), "faults": [], "pending": [],
                  "batch": None, "ring": ring, "pairs": 0,
-                 "irq_enable": self.initial_irq_enable()}
+                 "irq_enable": self.initial_irq_enable(), "irq_level": False, "irq_rises": 0}
         for step, planned in zip(case["steps"], plan):
             op = step["op"]
             if op == "submit":
@@ -508,6 +508,24 @@ class CaseBuilder:
                 self.step_irq_enable(step, state)
             elif op == "irq_clear":
                 self.step_irq_clear(step, state)
+            elif op == "abort_after_read":
+                self.step_abort_after_read(step, state)
+            elif op == "slow_read":
+                self.step_slow_read(step)
+            elif op == "ctrl":
+                s.comment("write CTRL %#x" % number(step["value"]))
+                s.apb_write(REG["CTRL"], number(step["value"]))
+            elif op == "expect":
+                self.step_expect(step)
+            elif op == "irq_rises":
+                s.comment("interrupt rises so far")
+                s.add("irq_rises", state["irq_rises"])
+            elif op == "axi":
+                s.comment("memory timing from here on")
+                if "rd_latency" in step:
+                    s.add("axi_rd_latency", *step["rd_latency"])
+                if "wr_latency" in step:
+                    s.add("axi_wr_latency", *step["wr_latency"])
             else:
                 raise CaseError("unknown step %s" % op)
         if state["pending"] or state["batch"] is not None:
@@ -533,7 +551,8 @@ class CaseBuilder:
                               "array_tiles": 0, "tiles": 0, "timeout": 0}
             s.comment("batch %s" % label)
             self.count_weight_range(label, planned)
-            s.apb_write(REG["CTRL"], CTRL_ENABLE | CTRL_CLEAR_COUNTERS)
+            enable = CTRL_ENABLE if step.get("enable", True) else 0
+            s.apb_write(REG["CTRL"], enable | CTRL_CLEAR_COUNTERS)
             s.add("tbcount")
             self.tbcount_labels.append(label + ".start")
         for name, slot, addr in planned:
@@ -607,9 +626,15 @@ class CaseBuilder:
                        and (pass_index is None or a.pass_index == pass_index)
                        for a in accesses):
                     candidates.append(beat)
-            order = self.rng.permutation(len(candidates))
+            pick = spec.get("pick", "random")
+            if pick == "first":
+                order = range(len(candidates))
+            elif pick == "last":
+                order = range(len(candidates) - 1, -1, -1)
+            else:
+                order = self.rng.permutation(len(candidates))
             chosen = None
-            for i in order[:40]:
+            for i in list(order)[:40]:
                 beat = candidates[int(i)]
                 fault = gm.Fault(kind, beat, beat, resp, paired=paired)
                 trial = gm.GnaModel(self.memory.copy())
@@ -639,10 +664,12 @@ class CaseBuilder:
             if outcome.error:
                 state["halted"] = True
                 state["irq"] |= 2
+                self.track_irq(state)
                 state["err"] = (outcome.code, outcome.client, outcome.address, slot)
                 batch["clean"] = False
             else:
                 state["irq"] |= 1
+                self.track_irq(state)
                 batch["array_tiles"] += outcome.array_tiles
                 batch["tiles"] += outcome.tiles
             if single or abort is not None or reset is not None:
@@ -685,6 +712,7 @@ class CaseBuilder:
             s.apb_write(REG["IRQ_STATUS"], 3)
             s.apb_read(REG["IRQ_STATUS"], 0, 3)
             state["irq"] = 0
+            self.track_irq(state)
         code, client, address, index = state["err"]
         s.apb_read(REG["ERR_CODE"], code | client << 8, 0x70F)
         s.apb_read(REG["ERR_ADDR_LO"], address & 0xFFFFFFFF)
@@ -745,7 +773,8 @@ class CaseBuilder:
         setup = step.get("setup", "full")
         state.update({"halted": False, "irq": 0, "err": (0, 0, 0, 0), "pending": [],
                       "batch": None, "ring": new_ring,
-                      "irq_enable": self.initial_irq_enable() if setup == "full" else 3})
+                      "irq_enable": self.initial_irq_enable() if setup == "full" else 3,
+                      "irq_level": False})
         if state["faults"]:
             s.add("clear_inject")
             state["faults"] = []
@@ -821,6 +850,81 @@ class CaseBuilder:
         s.apb_read(REG["RING_BASE_HI"], ring.base >> 32, 0xFF)
         s.apb_read(REG["RING_SIZE"], ring.size, 0xFFFF)
 
+    def track_irq(self, state):
+        """Count the rises of irq_o that the host can expect."""
+        level = bool(state["irq"] & state["irq_enable"])
+        if level and not state["irq_level"]:
+            state["irq_rises"] = state.get("irq_rises", 0) + 1
+        state["irq_level"] = level
+
+    def array_range(self, name, array, desc_addr=None):
+        """First and last byte of the descriptor or of one input array of a job."""
+        job = self.jobs[name]
+        fields = job["fields"]
+        vertices = self.graphs[job["spec"]["graph"]]["vertices"]
+        if array == "descriptor":
+            return desc_addr, desc_addr + 255
+        sizes = {
+            "row_ptr": ("row_ptr_addr", 4 * (vertices + 1)),
+            "feature": ("feat_addr", vertices * fields["feat_stride"]),
+            "weight": ("weight_addr", 32 * fields["d_in"] * gm.column_blocks(fields["d_out"])),
+            "bias": ("bias_addr", 4 * fields["d_out"]),
+            "scale": ("scale_addr", 4 * fields["d_out"]),
+            "inter": ("inter_addr", vertices * fields["inter_stride"]),
+        }
+        field, size = sizes[array]
+        return fields[field], fields[field] + size - 1
+
+    def step_abort_after_read(self, step, state):
+        """ABORT a set number of cycles after the job's first read of an array. With strict
+        set, no read data of the aborted pass can have returned by then, so none of its
+        outputs may be written and the status record counts only the earlier passes."""
+        s = self.script
+        name, _, desc_addr = state["pending"][0]
+        job = self.jobs[name]
+        if step["read"] == "data":
+            # Every input array lies below the ring
+            low, high = 0, state["ring"].base - 1
+        else:
+            low, high = self.array_range(name, step["read"], desc_addr)
+        during = PASS_CODES[step.get("pass", "main")]
+        delay = step.get("delay", 0)
+        s.comment("abort %d cycles after the first read of %s" % (delay, step["read"]))
+        s.add("abort_after_read", "%010x" % low, "%010x" % high, delay, 10 * job["estimate"])
+        before = self.memory.copy()
+        outcomes = self.run_pending(state, abort=during)
+        if not step.get("strict", True):
+            return
+        outcome = outcomes[0]
+        fields = job["fields"]
+        vertices = self.graphs[job["spec"]["graph"]]["vertices"]
+        arrays = [("out_addr", vertices * fields["out_stride"]),
+                  ("out_bitmap_addr", 8 * vertices)]
+        if during == gm.PASS_TRANSFORM:
+            arrays += [("inter_addr", vertices * fields["inter_stride"]),
+                       ("inter_bitmap_addr", 8 * vertices)]
+        for field, size in arrays:
+            restore(self.memory, before, fields[field], size)
+        aborted = [cfg.kind for cfg in outcome.passes].index(during)
+        tiles = sum(cfg.tiles for cfg in outcome.passes[:aborted])
+        self.memory.write(outcome.desc_addr + 0xE4,
+                          np.asarray([tiles], dtype="<u4").view(np.uint8))
+
+    def step_slow_read(self, step):
+        """Hold the next read at or after a point of an array for a long latency."""
+        low, high = self.array_range(step["job"], step["array"])
+        low += step.get("offset", 0)
+        self.script.comment("next read of %s from offset %d takes %d cycles" % (
+            step["array"], step.get("offset", 0), step["cycles"]))
+        self.script.add("slow_read", "%010x" % low, "%010x" % high, step["cycles"])
+
+    def step_expect(self, step):
+        offsets = dict(REG, **dict(COUNTERS))
+        value = number(step["value"])
+        mask = number(step.get("mask", 0xFFFFFFFF))
+        self.script.comment("%s reads %#x" % (step["register"], value))
+        self.script.apb_read(offsets[step["register"]], value, mask)
+
     def initial_irq_enable(self):
         return number(self.case.get("registers", {}).get("IRQ_ENABLE", 3))
 
@@ -834,6 +938,7 @@ class CaseBuilder:
         self.script.comment("IRQ_ENABLE %d with IRQ_STATUS %d" % (enable, state["irq"]))
         self.script.apb_write(REG["IRQ_ENABLE"], enable)
         state["irq_enable"] = enable & 3
+        self.track_irq(state)
         self.check_irq(state)
 
     def step_irq_clear(self, step, state):
@@ -841,6 +946,7 @@ class CaseBuilder:
         self.script.comment("clear IRQ_STATUS bits %d of %d" % (bits, state["irq"]))
         self.script.apb_write(REG["IRQ_STATUS"], bits)
         state["irq"] &= ~bits
+        self.track_irq(state)
         self.check_irq(state)
 
     def step_clear_error(self, step, state):
@@ -866,6 +972,18 @@ class CaseBuilder:
         s.apb_read(REG["ERR_INDEX"], 0, 0xFFFF)
         state["halted"] = False
         state["err"] = (0, 0, 0, 0)
+
+
+def restore(memory, before, addr, length):
+    """Put bytes back to their state in an earlier copy of the memory."""
+    for region, offset, _, take in memory._pieces(addr, length):
+        if region is None:
+            continue
+        old = before.region_at(region.base)
+        window = slice(offset, offset + take)
+        region.data[window] = old.data[window]
+        region.written[window] = old.written[window]
+        region.unknown[window] = old.unknown[window]
 
 
 def explicit_graph(spec):

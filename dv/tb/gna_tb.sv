@@ -14,6 +14,7 @@ module gna_tb;
   localparam int unsigned StartupResetCycles = 8;
   localparam logic [ApbAddrWidth-1:0] CtrlOffset = 12'h004;
   localparam int unsigned ClearCountersBit = 3;
+  localparam logic [ApbDataWidth-1:0] CtrlEnableAbort = 32'h3;
   localparam int unsigned MaxLatency = 1_000_000;
 
   logic clk;
@@ -309,6 +310,49 @@ module gna_tb;
     if (arvalid === 1'b1 && arready === 1'b1) beat_address[arid] <= araddr;
   end
 
+  // First read address handshake within an armed address range
+  bit read_armed;
+  bit read_hit;
+  logic [AddrWidth-1:0] read_low;
+  logic [AddrWidth-1:0] read_high;
+  logic [AddrWidth-1:0] read_hit_address;
+  longint unsigned read_hit_cycle;
+
+  initial begin
+    read_armed = 1'b0;
+    read_hit   = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (read_armed && !read_hit && arvalid === 1'b1 && arready === 1'b1 &&
+        araddr >= read_low && araddr <= read_high) begin
+      read_hit <= 1'b1;
+      read_hit_address <= araddr;
+      read_hit_cycle <= cycles;
+    end
+  end
+
+  // Write ABORT a set number of cycles after the first read in a range is issued. The write's
+  // setup phase starts delay cycles after the handshake edge.
+  task automatic abort_after_read(input logic [AddrWidth-1:0] low, logic [AddrWidth-1:0] high,
+                                  input longint unsigned delay, longint unsigned timeout,
+                                  output bit seen);
+    longint unsigned start;
+    start = cycles;
+    read_low = low;
+    read_high = high;
+    read_hit = 1'b0;
+    read_armed = 1'b1;
+    while (!read_hit && cycles - start < timeout) @(posedge clk);
+    read_armed = 1'b0;
+    seen = read_hit;
+    if (!seen) return;
+    for (longint unsigned i = 0; i < delay; i++) @(posedge clk);
+    $display("TB read 0x%010h issued at cycle %0d, ABORT write starts at cycle %0d",
+             read_hit_address, read_hit_cycle, cycles);
+    u_apb.write(CtrlOffset, CtrlEnableAbort);
+  endtask
+
   // Reset asserted in the access phase of an APB read, which then waits for pready
   task automatic reset_during_access(input logic [ApbAddrWidth-1:0] offset, int unsigned length);
     logic [ApbDataWidth-1:0] unused_data;
@@ -361,7 +405,9 @@ module gna_tb;
   function automatic bit command_format(input string name, output string format);
     case (name)
       "seed", "axi_reorder", "wait_irq", "wait", "reset": format = "d";
-      "irq_level", "axi_pair_errors", "check_pairs": format = "d";
+      "irq_level", "axi_pair_errors", "check_pairs", "irq_rises": format = "d";
+      "slow_read": format = "hhd";
+      "abort_after_read": format = "hhdd";
       "axi_rd_latency", "axi_wr_latency": format = "dd";
       "axi_stall": format = "ddddd";
       "load", "check": format = "s";
@@ -559,6 +605,36 @@ module gna_tb;
           return;
         end
         reset_during_access(offset, int'(number[2]));
+      end
+
+      "slow_read": begin
+        if (number[1] > number[2] || number[3] == 0 || number[3] > 64'(MaxLatency)) begin
+          script_error("slow_read needs LO <= HI and a latency of 1 to 1000000");
+          return;
+        end
+        u_mem.add_slow_read(AddrWidth'(number[1]), AddrWidth'(number[2]), int'(number[3]));
+      end
+
+      "abort_after_read": begin
+        if (number[1] > number[2] || number[4] == 0 || number[3] > 64'(MaxLatency)) begin
+          script_error("abort_after_read needs LO <= HI, a delay up to 1000000 and a time-out");
+          return;
+        end
+        abort_after_read(AddrWidth'(number[1]), AddrWidth'(number[2]), number[3], number[4],
+                         matched);
+        if (!matched)
+          script_error($sformatf(
+                       "abort_after_read: no read in 0x%010h to 0x%010h within %0d cycles",
+                       number[1],
+                       number[2],
+                       number[4]
+                       ));
+      end
+
+      "irq_rises": begin
+        if (irq_rises != int'(number[1]))
+          script_error($sformatf("irq_o rose %0d times, expected %0d", irq_rises, number[1]));
+        else $display("TB irq_o rose %0d times", irq_rises);
       end
 
       "check": begin

@@ -92,6 +92,8 @@ module gna_tb_axi_mem
   int unsigned stall_b;
   injection_t read_injections[$];
   injection_t write_injections[$];
+  injection_t slow_reads[$];
+  int unsigned slow_latencies[$];
   int unsigned pair_limit;
 
   // Traffic state
@@ -176,6 +178,17 @@ module gna_tb_axi_mem
     injection.high = high;
     injection.resp = resp;
     write_injections.push_back(injection);
+  endtask
+
+  // The next read starting in a range takes a fixed latency
+  task automatic add_slow_read(logic [AddrWidth-1:0] low, logic [AddrWidth-1:0] high,
+                               int unsigned latency);
+    injection_t range;
+    range.low  = low;
+    range.high = high;
+    range.resp = 2'b00;
+    slow_reads.push_back(range);
+    slow_latencies.push_back(latency);
   endtask
 
   // Hold the next error read beat and the next error write response, up to limit cycles, and
@@ -342,11 +355,23 @@ module gna_tb_axi_mem
       // Accept a read address
       if (arvalid_i && arready_o) begin
         read_burst_t burst;
+        int slow;
         burst.id = arid_i;
         burst.index = longint'(araddr_i) >> 6;
         burst.beats = int'(arlen_i) + 1;
         burst.next_beat = 0;
         burst.due = due_cycle(read_latency_min, read_latency_max);
+        slow = -1;
+        foreach (slow_reads[i]) begin
+          if (slow < 0 && araddr_i >= slow_reads[i].low && araddr_i <= slow_reads[i].high)
+            slow = i;
+        end
+        if (slow >= 0) begin
+          burst.due = due_cycle(slow_latencies[slow], slow_latencies[slow]);
+          $display("TB read 0x%010h held for %0d cycles", araddr_i, slow_latencies[slow]);
+          slow_reads.delete(slow);
+          slow_latencies.delete(slow);
+        end
         burst.held = 1'b0;
         reads.push_back(burst);
       end
