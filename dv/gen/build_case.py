@@ -729,6 +729,10 @@ class CaseBuilder:
         write_expect_image(self.memory, os.path.join(self.outdir, expect))
         self.expect_files.append(expect)
         s.add("check", expect)
+        if getattr(self, "slow_armed", False):
+            # Every slow read armed for the batch was issued
+            s.add("slow_reads_left", 0)
+            self.slow_armed = False
         batch["expect"] = expect
         self.batches.append(batch)
         state["batch"] = None
@@ -911,12 +915,13 @@ class CaseBuilder:
                           np.asarray([tiles], dtype="<u4").view(np.uint8))
 
     def step_slow_read(self, step):
-        """Hold the next read at or after a point of an array for a long latency."""
-        low, high = self.array_range(step["job"], step["array"])
-        low += step.get("offset", 0)
-        self.script.comment("next read of %s from offset %d takes %d cycles" % (
+        """Hold the next read burst that covers one beat of an array for a long latency."""
+        low, _ = self.array_range(step["job"], step["array"])
+        low = (low + step.get("offset", 0)) // 64 * 64
+        self.script.comment("next read of %s at offset %d takes %d cycles" % (
             step["array"], step.get("offset", 0), step["cycles"]))
-        self.script.add("slow_read", "%010x" % low, "%010x" % high, step["cycles"])
+        self.script.add("slow_read", "%010x" % low, "%010x" % (low + 63), step["cycles"])
+        self.slow_armed = True
 
     def step_expect(self, step):
         offsets = dict(REG, **dict(COUNTERS))

@@ -405,7 +405,7 @@ module gna_tb;
   function automatic bit command_format(input string name, output string format);
     case (name)
       "seed", "axi_reorder", "wait_irq", "wait", "reset": format = "d";
-      "irq_level", "axi_pair_errors", "check_pairs", "irq_rises": format = "d";
+      "irq_level", "axi_pair_errors", "check_pairs", "irq_rises", "slow_reads_left": format = "d";
       "slow_read": format = "hhd";
       "abort_after_read": format = "hhdd";
       "axi_rd_latency", "axi_wr_latency": format = "dd";
@@ -629,6 +629,12 @@ module gna_tb;
                        number[2],
                        number[4]
                        ));
+      end
+
+      "slow_reads_left": begin
+        result = int'(u_mem.slow_reads_left());
+        if (result != int'(number[1]))
+          script_error($sformatf("%0d slow reads still armed, expected %0d", result, number[1]));
       end
 
       "irq_rises": begin

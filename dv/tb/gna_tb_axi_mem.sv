@@ -180,7 +180,7 @@ module gna_tb_axi_mem
     write_injections.push_back(injection);
   endtask
 
-  // The next read starting in a range takes a fixed latency
+  // The next read burst that touches a range takes a fixed latency
   task automatic add_slow_read(logic [AddrWidth-1:0] low, logic [AddrWidth-1:0] high,
                                int unsigned latency);
     injection_t range;
@@ -198,6 +198,10 @@ module gna_tb_axi_mem
     pair_armed = limit != 0;
     hold_start = 0;
   endtask
+
+  function automatic int unsigned slow_reads_left();
+    return slow_reads.size();
+  endfunction
 
   function automatic int unsigned paired_count();
     return pairs;
@@ -356,14 +360,16 @@ module gna_tb_axi_mem
       if (arvalid_i && arready_o) begin
         read_burst_t burst;
         int slow;
+        logic [AddrWidth-1:0] last_byte;
         burst.id = arid_i;
         burst.index = longint'(araddr_i) >> 6;
         burst.beats = int'(arlen_i) + 1;
         burst.next_beat = 0;
         burst.due = due_cycle(read_latency_min, read_latency_max);
         slow = -1;
+        last_byte = araddr_i + AddrWidth'((int'(arlen_i) + 1) * BeatBytes - 1);
         foreach (slow_reads[i]) begin
-          if (slow < 0 && araddr_i >= slow_reads[i].low && araddr_i <= slow_reads[i].high)
+          if (slow < 0 && araddr_i <= slow_reads[i].high && last_byte >= slow_reads[i].low)
             slow = i;
         end
         if (slow >= 0) begin
