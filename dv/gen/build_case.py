@@ -562,6 +562,8 @@ class CaseBuilder:
                 # Hold the read error and the write error and release them in one cycle
                 s.add("axi_pair_errors", job["estimate"])
                 state["pairs"] += 1
+            if faults:
+                self.arm_quiet(addr)
             for fault in faults:
                 s.add("inject_%s" % fault.kind, "%010x" % fault.low, "%010x" % fault.high,
                       fault.resp)
@@ -729,6 +731,9 @@ class CaseBuilder:
         write_expect_image(self.memory, os.path.join(self.outdir, expect))
         self.expect_files.append(expect)
         s.add("check", expect)
+        if getattr(self, "quiet_armed", False):
+            s.add("quiet_check")
+            self.quiet_armed = False
         if getattr(self, "slow_armed", False):
             # Every slow read armed for the batch was issued
             s.add("slow_reads_left", 0)
@@ -744,6 +749,7 @@ class CaseBuilder:
         s.comment("abort during the %s pass" % during)
         s.poll(REG["STATUS"], PASS_CODES[during] << 4 | 1, 0x31, 10 * job["estimate"])
         s.add("wait", step.get("delay", 50))
+        self.arm_quiet(state["pending"][0][2])
         s.apb_write(REG["CTRL"], CTRL_ENABLE | CTRL_ABORT)
         self.run_pending(state, abort=PASS_CODES[during])
 
@@ -854,6 +860,14 @@ class CaseBuilder:
         s.apb_read(REG["RING_BASE_HI"], ring.base >> 32, 0xFF)
         s.apb_read(REG["RING_SIZE"], ring.size, 0xFFFF)
 
+    def arm_quiet(self, desc_addr):
+        """Check that the job issues no new write address, or with "reads" no new address at
+        all, after its error or abort."""
+        mode = self.case.get("quiet_after_stop")
+        if mode:
+            self.script.add("quiet_arm", "%010x" % (desc_addr + 0xC0), int(mode == "reads"))
+            self.quiet_armed = True
+
     def track_irq(self, state):
         """Count the rises of irq_o that the host can expect."""
         level = bool(state["irq"] & state["irq_enable"])
@@ -894,6 +908,7 @@ class CaseBuilder:
         during = PASS_CODES[step.get("pass", "main")]
         delay = step.get("delay", 0)
         s.comment("abort %d cycles after the first read of %s" % (delay, step["read"]))
+        self.arm_quiet(desc_addr)
         s.add("abort_after_read", "%010x" % low, "%010x" % high, delay, 10 * job["estimate"])
         before = self.memory.copy()
         outcomes = self.run_pending(state, abort=during)

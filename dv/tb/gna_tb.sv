@@ -353,6 +353,53 @@ module gna_tb;
     u_apb.write(CtrlOffset, CtrlEnableAbort);
   endtask
 
+  // New addresses after a job's first error or abort. An address is new in a cycle where its
+  // valid is high and was not already waiting for ready, and only the status record write
+  // may follow the stop. Reads are checked only when asked for.
+  bit quiet_armed;
+  bit quiet_reads;
+  bit quiet_started;
+  logic [AddrWidth-1:0] quiet_status;
+  longint unsigned quiet_from;
+  int unsigned quiet_violations;
+  logic ar_waiting;
+  logic aw_waiting;
+  logic stop_seen;
+
+  initial begin
+    quiet_armed = 1'b0;
+    quiet_started = 1'b0;
+    quiet_violations = 0;
+    ar_waiting = 1'b0;
+    aw_waiting = 1'b0;
+  end
+
+  assign stop_seen = (rvalid === 1'b1 && rready === 1'b1 && rresp[1] === 1'b1) ||
+      (bvalid === 1'b1 && bready === 1'b1 && bresp[1] === 1'b1) ||
+      (psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && pwrite === 1'b1 &&
+       paddr == CtrlOffset && pwdata[1] === 1'b1);
+
+  always @(posedge clk) begin
+    ar_waiting <= arvalid === 1'b1 && arready !== 1'b1;
+    aw_waiting <= awvalid === 1'b1 && awready !== 1'b1;
+    if (quiet_armed && !quiet_started && stop_seen) begin
+      quiet_started <= 1'b1;
+      quiet_from <= cycles;
+    end
+    if (quiet_armed && quiet_started) begin
+      if (quiet_reads && arvalid === 1'b1 && !ar_waiting) begin
+        quiet_violations <= quiet_violations + 1;
+        $display("TB read 0x%010h issued at cycle %0d, after the job stopped at cycle %0d",
+                 araddr, cycles, quiet_from);
+      end
+      if (awvalid === 1'b1 && !aw_waiting && awaddr != quiet_status) begin
+        quiet_violations <= quiet_violations + 1;
+        $display("TB write 0x%010h issued at cycle %0d, after the job stopped at cycle %0d",
+                 awaddr, cycles, quiet_from);
+      end
+    end
+  end
+
   // Reset asserted in the access phase of an APB read, which then waits for pready
   task automatic reset_during_access(input logic [ApbAddrWidth-1:0] offset, int unsigned length);
     logic [ApbDataWidth-1:0] unused_data;
@@ -413,6 +460,8 @@ module gna_tb;
       "load", "check": format = "s";
       "inject_rd", "inject_wr", "apb_read": format = "hhh";
       "apb_write", "count_range": format = "hh";
+      "quiet_arm": format = "hd";
+      "quiet_check": format = "";
       "poll": format = "hhhd";
       "reset_apb": format = "hd";
       "perf": format = "sh";
@@ -635,6 +684,29 @@ module gna_tb;
         result = int'(u_mem.slow_reads_left());
         if (result != int'(number[1]))
           script_error($sformatf("%0d slow reads still armed, expected %0d", result, number[1]));
+      end
+
+      "quiet_arm": begin
+        if (number[2] > 1) begin
+          script_error("quiet_arm takes 0 for writes or 1 for reads and writes");
+          return;
+        end
+        quiet_status = AddrWidth'(number[1]);
+        quiet_reads = number[2][0];
+        quiet_violations = 0;
+        quiet_started = 1'b0;
+        quiet_armed = 1'b1;
+      end
+
+      "quiet_check": begin
+        if (!quiet_started)
+          script_error("quiet_check: the job never stopped on an error or abort");
+        else if (quiet_violations != 0)
+          script_error($sformatf("%0d new addresses issued after the job stopped at cycle %0d",
+                                 quiet_violations, quiet_from));
+        else $display("TB no new address after the stop at cycle %0d", quiet_from);
+        quiet_armed   = 1'b0;
+        quiet_started = 1'b0;
       end
 
       "irq_rises": begin
