@@ -469,6 +469,9 @@ class CaseBuilder:
         s.add("axi_stall", *axi.get("stall", [0, 0, 0, 0, 0]))
         s.add("load", "mem_init.hex")
         ring = rings[0]
+        if case.get("drain_check"):
+            # Every status record must find no read or write open
+            s.add("drain_arm", "%010x" % ring.base, "%010x" % (ring.base + 256 * ring.size - 1))
         self.setup_registers(ring)
 
         model = gm.GnaModel(self.memory)
@@ -530,6 +533,9 @@ class CaseBuilder:
                 raise CaseError("unknown step %s" % op)
         if state["pending"] or state["batch"] is not None:
             raise CaseError("case ends with jobs not waited for")
+        if case.get("drain_check"):
+            s.add("status_records", sum(o["status_written"] for b in self.batches
+                                        for o in b["outcomes"]))
         s.save(os.path.join(self.outdir, "script.txt"))
         manifest = {
             "name": case.get("name"), "tags": case.get("tags", []),

@@ -400,6 +400,49 @@ module gna_tb;
     end
   end
 
+  // Transfers outstanding when a status record is issued. A status record is the last
+  // access of its job, so every read and write before it must have completed.
+  bit drain_armed;
+  logic [AddrWidth-1:0] ring_low;
+  logic [AddrWidth-1:0] ring_high;
+  longint unsigned reads_open;
+  longint unsigned writes_open;
+  int unsigned status_records;
+
+  initial begin
+    drain_armed = 1'b0;
+    reads_open = 0;
+    writes_open = 0;
+    status_records = 0;
+  end
+
+  function automatic bit status_address(logic [AddrWidth-1:0] address);
+    return address >= ring_low && address <= ring_high && address[7:0] == 8'hC0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_ni !== 1'b1) begin
+      reads_open  <= 0;
+      writes_open <= 0;
+    end else begin
+      reads_open <= reads_open + longint'(arvalid === 1'b1 && arready === 1'b1) -
+          longint'(rvalid === 1'b1 && rready === 1'b1 && rlast === 1'b1);
+      writes_open <= writes_open + longint'(awvalid === 1'b1 && awready === 1'b1) -
+          longint'(bvalid === 1'b1 && bready === 1'b1);
+    end
+    if (drain_armed && awvalid === 1'b1 && !aw_waiting && status_address(awaddr)) begin
+      status_records <= status_records + 1;
+      if (reads_open != 0 || writes_open != 0)
+        tb_error($sformatf(
+                 "status record 0x%010h issued at cycle %0d with %0d reads and %0d writes open",
+                 awaddr,
+                 cycles,
+                 reads_open,
+                 writes_open
+                 ));
+    end
+  end
+
   // Reset asserted in the access phase of an APB read, which then waits for pready
   task automatic reset_during_access(input logic [ApbAddrWidth-1:0] offset, int unsigned length);
     logic [ApbDataWidth-1:0] unused_data;
@@ -461,6 +504,8 @@ module gna_tb;
       "inject_rd", "inject_wr", "apb_read": format = "hhh";
       "apb_write", "count_range": format = "hh";
       "quiet_arm": format = "hd";
+      "drain_arm": format = "hh";
+      "status_records": format = "d";
       "quiet_check": format = "";
       "poll": format = "hhhd";
       "reset_apb": format = "hd";
@@ -696,6 +741,19 @@ module gna_tb;
         quiet_violations = 0;
         quiet_started = 1'b0;
         quiet_armed = 1'b1;
+      end
+
+      "drain_arm": begin
+        ring_low = AddrWidth'(number[1]);
+        ring_high = AddrWidth'(number[2]);
+        drain_armed = 1'b1;
+      end
+
+      "status_records": begin
+        if (status_records != int'(number[1]))
+          script_error($sformatf(
+                       "%0d status records issued, expected %0d", status_records, number[1]));
+        else $display("TB %0d status records issued, none with a transfer open", status_records);
       end
 
       "quiet_check": begin
