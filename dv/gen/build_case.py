@@ -513,6 +513,11 @@ class CaseBuilder:
                 self.step_irq_clear(step, state)
             elif op == "abort_after_read":
                 self.step_abort_after_read(step, state)
+            elif op == "abort_after_error":
+                job = self.jobs[state["pending"][0][0]]
+                s.comment("ABORT %d cycles after the first error response, a later error" %
+                          step.get("delay", 0))
+                s.add("abort_after_error", step.get("delay", 0), 10 * job["estimate"])
             elif op == "slow_read":
                 self.step_slow_read(step)
             elif op == "ctrl":

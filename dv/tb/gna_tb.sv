@@ -443,6 +443,41 @@ module gna_tb;
     end
   end
 
+  // First error response while armed
+  bit error_armed;
+  bit error_hit;
+  longint unsigned error_hit_cycle;
+
+  initial begin
+    error_armed = 1'b0;
+    error_hit   = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (error_armed && !error_hit && ((rvalid === 1'b1 && rready === 1'b1 && rresp[1] === 1'b1) ||
+                                      (bvalid === 1'b1 && bready === 1'b1 && bresp[1] === 1'b1))) begin
+      error_hit <= 1'b1;
+      error_hit_cycle <= cycles;
+    end
+  end
+
+  // Write ABORT a set number of cycles after the first error response, as a later error
+  task automatic abort_after_error(input longint unsigned delay, longint unsigned timeout,
+                                   output bit seen);
+    longint unsigned start;
+    start = cycles;
+    error_hit = 1'b0;
+    error_armed = 1'b1;
+    while (!error_hit && cycles - start < timeout) @(posedge clk);
+    error_armed = 1'b0;
+    seen = error_hit;
+    if (!seen) return;
+    for (longint unsigned i = 0; i < delay; i++) @(posedge clk);
+    $display("TB error response at cycle %0d, ABORT write starts at cycle %0d", error_hit_cycle,
+             cycles);
+    u_apb.write(CtrlOffset, CtrlEnableAbort);
+  endtask
+
   // Reset asserted in the access phase of an APB read, which then waits for pready
   task automatic reset_during_access(input logic [ApbAddrWidth-1:0] offset, int unsigned length);
     logic [ApbDataWidth-1:0] unused_data;
@@ -497,6 +532,7 @@ module gna_tb;
       "seed", "axi_reorder", "wait_irq", "wait", "reset": format = "d";
       "irq_level", "axi_pair_errors", "check_pairs", "irq_rises", "slow_reads_left": format = "d";
       "slow_read": format = "hhd";
+      "abort_after_error": format = "dd";
       "abort_after_read": format = "hhdd";
       "axi_rd_latency", "axi_wr_latency": format = "dd";
       "axi_stall": format = "ddddd";
@@ -765,6 +801,17 @@ module gna_tb;
         else $display("TB no new address after the stop at cycle %0d", quiet_from);
         quiet_armed   = 1'b0;
         quiet_started = 1'b0;
+      end
+
+      "abort_after_error": begin
+        if (number[2] == 0 || number[1] > 64'(MaxLatency)) begin
+          script_error("abort_after_error needs a delay up to 1000000 and a time-out");
+          return;
+        end
+        abort_after_error(number[1], number[2], matched);
+        if (!matched)
+          script_error($sformatf("abort_after_error: no error response within %0d cycles",
+                                 number[2]));
       end
 
       "irq_rises": begin
