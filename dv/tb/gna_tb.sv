@@ -332,8 +332,8 @@ module gna_tb;
     end
   end
 
-  // Write ABORT a set number of cycles after the first read in a range is issued. The write's
-  // setup phase starts delay cycles after the handshake edge.
+  // Write ABORT a set number of cycles after the first read in a range is issued. The host
+  // sees the handshake one edge late, and the log gives both cycles.
   task automatic abort_after_read(input logic [AddrWidth-1:0] low, logic [AddrWidth-1:0] high,
                                   input longint unsigned delay, longint unsigned timeout,
                                   output bit seen);
