@@ -539,8 +539,9 @@ class CaseBuilder:
         if state["pending"] or state["batch"] is not None:
             raise CaseError("case ends with jobs not waited for")
         if case.get("drain_check"):
-            s.add("status_records", sum(o["status_written"] for b in self.batches
-                                        for o in b["outcomes"]))
+            # A status write that fails was still issued
+            s.add("status_records", sum(o["status_written"] or o["client"] == gm.CLIENT_STATUS
+                                        for b in self.batches for o in b["outcomes"]))
         s.save(os.path.join(self.outdir, "script.txt"))
         manifest = {
             "name": case.get("name"), "tags": case.get("tags", []),
