@@ -367,7 +367,7 @@ module gna_tb_axi_mem
         burst.next_beat = 0;
         burst.due = due_cycle(read_latency_min, read_latency_max);
         slow = -1;
-        last_byte = araddr_i + AddrWidth'((int'(arlen_i) + 1) * BeatBytes - 1);
+        last_byte = araddr_i + (AddrWidth'(arlen_i) << 6) + AddrWidth'(BeatBytes - 1);
         foreach (slow_reads[i]) begin
           if (slow < 0 && araddr_i <= slow_reads[i].high && last_byte >= slow_reads[i].low)
             slow = i;
