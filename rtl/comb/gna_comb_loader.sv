@@ -288,15 +288,25 @@ module gna_comb_loader
     end
   end
 
-  // Count landing buffer and weight buffer occupancy
+  // Count landing buffer and weight buffer occupancy. Both counts with and without the burst
+  // are added ahead, so the late issue only picks one of them.
+  logic [ LandWidth-1:0] land_kept;
+  logic [ LandWidth-1:0] land_grown;
+  logic [IndexWidth+1:0] ring_kept;
+  logic [IndexWidth+1:0] ring_grown;
+
+  assign land_kept  = land_used_q - LandWidth'(written_i);
+  assign land_grown = land_used_q + LandWidth'(burst) - LandWidth'(written_i);
+  assign ring_kept  = ring_used_q - (IndexWidth + 2)'(beat_release_i);
+  assign ring_grown = ring_used_q + (IndexWidth + 2)'(burst) - (IndexWidth + 2)'(beat_release_i);
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i || start_i) begin
       land_used_q <= '0;
       ring_used_q <= '0;
     end else begin
-      land_used_q <= land_used_q + (weight_issue ? LandWidth'(burst) : '0) - LandWidth'(written_i);
-      ring_used_q <= ring_used_q + (weight_issue ? (IndexWidth + 2)'(burst) : '0)
-                   - (IndexWidth + 2)'(beat_release_i);
+      land_used_q <= weight_issue ? land_grown : land_kept;
+      ring_used_q <= weight_issue ? ring_grown : ring_kept;
     end
   end
 
