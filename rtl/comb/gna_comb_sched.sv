@@ -71,6 +71,8 @@ module gna_comb_sched
   } tile_state_e;
 
   localparam int unsigned TileEntryWidth = VertexWidth + TileWidth;
+  localparam int unsigned AddrLowWidth = AddrWidth / 2;
+  localparam int unsigned AddrHighWidth = AddrWidth - AddrLowWidth;
 
   tile_state_e                 tile_state_q;
 
@@ -107,6 +109,7 @@ module gna_comb_sched
   vertex_t                     mul_plier_q;
   addr_t                       bitmap_base_q;
   vertex_t                     bitmap_first_q;
+  logic    [   AddrLowWidth:0] bitmap_low_q;
   addr_t                       group_stride_q;
   logic    [    TileWidth-1:0] vertices_q;
 
@@ -117,6 +120,8 @@ module gna_comb_sched
   logic    [   CountWidth-1:0] count_q;
   addr_t                       col_addr_q;
   addr_t                       row_addr_q;
+  logic                        row_high_q;
+  logic                        row_carry_q;
   logic    [     PosWidth-1:0] weight_base_q;
 
   // Feed of the running group
@@ -142,6 +147,9 @@ module gna_comb_sched
   logic    [     CountWidth:0] slot_span;
   logic                        start;
   addr_t                       bitmap_addr_q;
+  addr_t                       bitmap_offset;
+  addr_t                       tile_bitmap_addr;
+  logic    [   AddrLowWidth:0] row_low;
 
   // Count the written beats ahead of the next step, for a new group and for the running one.
   // The row of the next step is ready once the count is positive, which is kept in a register
@@ -166,6 +174,20 @@ module gna_comb_sched
 
   assign tile_pop = start && group_last && block_last;
 
+  // Add the tile's bitmap offset in halves, the low half in each cycle of TileBase and the
+  // high half with its carry on leaving. A tile that leaves TileBase after one cycle starts
+  // at vertex 0, and the low half loaded in TileIdle is then already the sum.
+  assign bitmap_offset = addr_t'({bitmap_first_q, 3'b000});
+  assign tile_bitmap_addr = {
+    bitmap_base_q[AddrWidth-1:AddrLowWidth] + bitmap_offset[AddrWidth-1:AddrLowWidth]
+        + AddrHighWidth'(bitmap_low_q[AddrLowWidth]),
+    bitmap_low_q[AddrLowWidth-1:0]
+  };
+
+  // Step the row address in halves, the high half a cycle after the low half. Groups start
+  // at least Dim cycles apart, so the high half is always in place for the next group.
+  assign row_low = {1'b0, row_addr_q[AddrLowWidth-1:0]} + {1'b0, group_stride_q[AddrLowWidth-1:0]};
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin
       tile_state_q   <= TileIdle;
@@ -174,6 +196,7 @@ module gna_comb_sched
       mul_plier_q    <= '0;
       bitmap_base_q  <= '0;
       bitmap_first_q <= '0;
+      bitmap_low_q   <= '0;
       group_stride_q <= '0;
       bitmap_addr_q  <= '0;
       vertices_q     <= '0;
@@ -183,6 +206,8 @@ module gna_comb_sched
       count_q        <= '0;
       col_addr_q     <= '0;
       row_addr_q     <= '0;
+      row_high_q     <= 1'b0;
+      row_carry_q    <= 1'b0;
       weight_base_q  <= '0;
     end else begin
       case (tile_state_q)
@@ -194,18 +219,21 @@ module gna_comb_sched
             mul_plier_q    <= head_first;
             bitmap_base_q  <= out_bitmap_addr_i;
             bitmap_first_q <= head_first;
+            bitmap_low_q   <= {1'b0, out_bitmap_addr_i[AddrLowWidth-1:0]};
             group_stride_q <= addr_t'(out_stride_i) << $clog2(Dim);
             vertices_q     <= head_vertices;
           end
         end
         // Multiply the first vertex by the stride, one bit per cycle
         TileBase: begin
+          bitmap_low_q <= {1'b0, bitmap_base_q[AddrLowWidth-1:0]}
+                        + {1'b0, bitmap_offset[AddrLowWidth-1:0]};
           if (mul_plier_q == '0) begin
             tile_state_q  <= TileRun;
             col_addr_q    <= mul_acc_q;
             row_addr_q    <= mul_acc_q;
-            bitmap_base_q <= bitmap_base_q + addr_t'({bitmap_first_q, 3'b000});
-            bitmap_addr_q <= bitmap_base_q + addr_t'({bitmap_first_q, 3'b000});
+            bitmap_base_q <= tile_bitmap_addr;
+            bitmap_addr_q <= tile_bitmap_addr;
             col_block_q   <= '0;
             offset_q      <= '0;
             count_q       <= first_count;
@@ -222,6 +250,11 @@ module gna_comb_sched
           end
         end
         TileRun: begin
+          row_high_q <= 1'b0;
+          if (row_high_q) begin
+            row_addr_q[AddrWidth-1:AddrLowWidth] <= row_addr_q[AddrWidth-1:AddrLowWidth]
+                + group_stride_q[AddrWidth-1:AddrLowWidth] + AddrHighWidth'(row_carry_q);
+          end
           if (start) begin
             if (group_last && block_last) begin
               tile_state_q  <= TileIdle;
@@ -238,7 +271,9 @@ module gna_comb_sched
             end else begin
               offset_q   <= offset_q + TileWidth'(Dim);
               bitmap_addr_q <= bitmap_addr_q + addr_t'(8 * Dim);
-              row_addr_q <= row_addr_q + group_stride_q;
+              row_addr_q[AddrLowWidth-1:0] <= row_low[AddrLowWidth-1:0];
+              row_carry_q <= row_low[AddrLowWidth];
+              row_high_q <= 1'b1;
               count_q    <= next_count;
               remain_q   <= remain_q - TileWidth'(next_count);
             end
