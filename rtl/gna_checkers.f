@@ -12,6 +12,7 @@ rtl/simd/gna_simd_checker.sv
 rtl/abc/gna_abc_checker.sv
 rtl/comb/gna_comb_checker.sv
 rtl/comb/gna_comb_sched_checker.sv
+rtl/comb/gna_comb_bypass_checker.sv
 rtl/comb/gna_comb_stream_checker.sv
 rtl/comb/gna_comb_skew_checker.sv
 rtl/top/gna_top_checker.sv

@@ -3,8 +3,10 @@
 module gna_comb_bypass
   import gna_pkg::*;
 #(
-    localparam int unsigned MapWidth  = MaxOutputs / BlockBytes,
-    localparam int unsigned LineWidth = AddrWidth - 6
+    localparam int unsigned MapWidth = MaxOutputs / BlockBytes,
+    localparam int unsigned LineWidth = AddrWidth - 6,
+    localparam int unsigned AddrLowWidth = AddrWidth / 2,
+    localparam int unsigned AddrHighWidth = AddrWidth - AddrLowWidth
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -71,6 +73,8 @@ module gna_comb_bypass
   addr_t                               row_addr_q;
   addr_t                               block_addr_q;
   addr_t                               map_addr_q;
+  vertex_t                             map_first_q;
+  logic          [     AddrLowWidth:0] map_low_q;
   logic          [      OutputWidth:0] channels_q;
   read_t         [                1:0] read_q;
   logic          [                1:0] read_valid_q;
@@ -80,6 +84,8 @@ module gna_comb_bypass
   logic                                line_end;
   logic                                issue;
   read_t                               read;
+  addr_t                               map_offset;
+  addr_t                               tile_map_addr;
 
   assign tile_ready_o = enable_i && (state_q == BypassIdle) && (read_valid_q == '0);
 
@@ -88,6 +94,16 @@ module gna_comb_bypass
   assign line_end = tile_end || (map_addr_q[5:3] == 3'd7);
   assign issue = (state_q == BypassRun) && (row_credit_i != '0)
               && (!(row_end && line_end && bitmap_en_i) || (bitmap_credit_i != '0));
+
+  // Add the tile's bitmap offset in halves, the low half in each cycle of BypassBase and the
+  // high half with its carry on leaving. A tile that leaves BypassBase after one cycle starts
+  // at vertex 0, and the low half loaded in BypassIdle is then already the sum.
+  assign map_offset = addr_t'({map_first_q, 3'b000});
+  assign tile_map_addr = {
+    map_addr_q[AddrWidth-1:AddrLowWidth] + map_offset[AddrWidth-1:AddrLowWidth]
+        + AddrHighWidth'(map_low_q[AddrLowWidth]),
+    map_low_q[AddrLowWidth-1:0]
+  };
 
   // Walk the rows and their blocks, with the tile's row address found by shift and add
   always_ff @(posedge clk_i) begin
@@ -102,6 +118,8 @@ module gna_comb_bypass
       row_addr_q   <= '0;
       block_addr_q <= '0;
       map_addr_q   <= '0;
+      map_first_q  <= '0;
+      map_low_q    <= '0;
       channels_q   <= '0;
     end else begin
       case (state_q)
@@ -112,14 +130,18 @@ module gna_comb_bypass
             mul_cand_q  <= addr_t'(out_stride_i);
             mul_plier_q <= tile_first_i;
             left_q      <= tile_vertices_i;
-            map_addr_q  <= out_bitmap_addr_i + addr_t'({tile_first_i, 3'b000});
+            map_addr_q  <= out_bitmap_addr_i;
+            map_first_q <= tile_first_i;
+            map_low_q   <= {1'b0, out_bitmap_addr_i[AddrLowWidth-1:0]};
           end
         end
         BypassBase: begin
+          map_low_q <= {1'b0, map_addr_q[AddrLowWidth-1:0]} + {1'b0, map_offset[AddrLowWidth-1:0]};
           if (mul_plier_q == '0) begin
             state_q      <= BypassRun;
             row_addr_q   <= mul_acc_q;
             block_addr_q <= mul_acc_q;
+            map_addr_q   <= tile_map_addr;
             block_q      <= '0;
             addr_q       <= '0;
             channels_q   <= outputs_i;
