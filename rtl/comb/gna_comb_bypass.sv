@@ -67,6 +67,7 @@ module gna_comb_bypass
   addr_t                               mul_acc_q;
   addr_t                               mul_cand_q;
   vertex_t                             mul_plier_q;
+  logic                                mul_carry_q;
   logic          [      TileWidth-1:0] left_q;
   logic          [BlockCountWidth-1:0] block_q;
   abc_addr_t                           addr_q;
@@ -86,6 +87,8 @@ module gna_comb_bypass
   read_t                               read;
   addr_t                               map_offset;
   addr_t                               tile_map_addr;
+  logic          [     AddrLowWidth:0] mul_low;
+  addr_t                               mul_product;
 
   assign tile_ready_o = enable_i && (state_q == BypassIdle) && (read_valid_q == '0);
 
@@ -94,6 +97,13 @@ module gna_comb_bypass
   assign line_end = tile_end || (map_addr_q[5:3] == 3'd7);
   assign issue = (state_q == BypassRun) && (row_credit_i != '0)
               && (!(row_end && line_end && bitmap_en_i) || (bitmap_credit_i != '0));
+
+  // Multiply with the carry between the halves of the product a step behind, and add the
+  // last carry on leaving the multiply
+  assign mul_low = {1'b0, mul_acc_q[AddrLowWidth-1:0]} + {1'b0, mul_cand_q[AddrLowWidth-1:0]};
+  assign mul_product = {
+    mul_acc_q[AddrWidth-1:AddrLowWidth] + AddrHighWidth'(mul_carry_q), mul_acc_q[AddrLowWidth-1:0]
+  };
 
   // Add the tile's bitmap offset in halves, the low half in each cycle of BypassBase and the
   // high half with its carry on leaving. A tile that leaves BypassBase after one cycle starts
@@ -112,6 +122,7 @@ module gna_comb_bypass
       mul_acc_q    <= '0;
       mul_cand_q   <= '0;
       mul_plier_q  <= '0;
+      mul_carry_q  <= 1'b0;
       left_q       <= '0;
       block_q      <= '0;
       addr_q       <= '0;
@@ -129,6 +140,7 @@ module gna_comb_bypass
             mul_acc_q   <= out_addr_i;
             mul_cand_q  <= addr_t'(out_stride_i);
             mul_plier_q <= tile_first_i;
+            mul_carry_q <= 1'b0;
             left_q      <= tile_vertices_i;
             map_addr_q  <= out_bitmap_addr_i;
             map_first_q <= tile_first_i;
@@ -139,16 +151,24 @@ module gna_comb_bypass
           map_low_q <= {1'b0, map_addr_q[AddrLowWidth-1:0]} + {1'b0, map_offset[AddrLowWidth-1:0]};
           if (mul_plier_q == '0) begin
             state_q      <= BypassRun;
-            row_addr_q   <= mul_acc_q;
-            block_addr_q <= mul_acc_q;
+            row_addr_q   <= mul_product;
+            block_addr_q <= mul_product;
             map_addr_q   <= tile_map_addr;
             block_q      <= '0;
             addr_q       <= '0;
             channels_q   <= outputs_i;
           end else begin
             if (mul_plier_q[0]) begin
-              mul_acc_q <= mul_acc_q + mul_cand_q;
+              mul_acc_q <= {
+                mul_acc_q[AddrWidth-1:AddrLowWidth] + mul_cand_q[AddrWidth-1:AddrLowWidth]
+                    + AddrHighWidth'(mul_carry_q),
+                mul_low[AddrLowWidth-1:0]
+              };
+            end else begin
+              mul_acc_q[AddrWidth-1:AddrLowWidth] <= mul_acc_q[AddrWidth-1:AddrLowWidth]
+                  + AddrHighWidth'(mul_carry_q);
             end
+            mul_carry_q <= mul_plier_q[0] && mul_low[AddrLowWidth];
             mul_cand_q  <= mul_cand_q << 1;
             mul_plier_q <= mul_plier_q >> 1;
           end

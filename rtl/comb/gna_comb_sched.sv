@@ -107,6 +107,7 @@ module gna_comb_sched
   addr_t                       mul_acc_q;
   addr_t                       mul_cand_q;
   vertex_t                     mul_plier_q;
+  logic                        mul_carry_q;
   addr_t                       bitmap_base_q;
   vertex_t                     bitmap_first_q;
   logic    [   AddrLowWidth:0] bitmap_low_q;
@@ -150,6 +151,8 @@ module gna_comb_sched
   addr_t                       bitmap_offset;
   addr_t                       tile_bitmap_addr;
   logic    [   AddrLowWidth:0] row_low;
+  logic    [   AddrLowWidth:0] mul_low;
+  addr_t                       mul_product;
 
   // Count the written beats ahead of the next step, for a new group and for the running one.
   // The row of the next step is ready once the count is positive, which is kept in a register
@@ -174,6 +177,13 @@ module gna_comb_sched
 
   assign tile_pop = start && group_last && block_last;
 
+  // Multiply with the carry between the halves of the product a step behind, and add the
+  // last carry on leaving the multiply
+  assign mul_low = {1'b0, mul_acc_q[AddrLowWidth-1:0]} + {1'b0, mul_cand_q[AddrLowWidth-1:0]};
+  assign mul_product = {
+    mul_acc_q[AddrWidth-1:AddrLowWidth] + AddrHighWidth'(mul_carry_q), mul_acc_q[AddrLowWidth-1:0]
+  };
+
   // Add the tile's bitmap offset in halves, the low half in each cycle of TileBase and the
   // high half with its carry on leaving. A tile that leaves TileBase after one cycle starts
   // at vertex 0, and the low half loaded in TileIdle is then already the sum.
@@ -194,6 +204,7 @@ module gna_comb_sched
       mul_acc_q      <= '0;
       mul_cand_q     <= '0;
       mul_plier_q    <= '0;
+      mul_carry_q    <= 1'b0;
       bitmap_base_q  <= '0;
       bitmap_first_q <= '0;
       bitmap_low_q   <= '0;
@@ -217,6 +228,7 @@ module gna_comb_sched
             mul_acc_q      <= out_addr_i;
             mul_cand_q     <= addr_t'(out_stride_i);
             mul_plier_q    <= head_first;
+            mul_carry_q    <= 1'b0;
             bitmap_base_q  <= out_bitmap_addr_i;
             bitmap_first_q <= head_first;
             bitmap_low_q   <= {1'b0, out_bitmap_addr_i[AddrLowWidth-1:0]};
@@ -230,8 +242,8 @@ module gna_comb_sched
                         + {1'b0, bitmap_offset[AddrLowWidth-1:0]};
           if (mul_plier_q == '0) begin
             tile_state_q  <= TileRun;
-            col_addr_q    <= mul_acc_q;
-            row_addr_q    <= mul_acc_q;
+            col_addr_q    <= mul_product;
+            row_addr_q    <= mul_product;
             bitmap_base_q <= tile_bitmap_addr;
             bitmap_addr_q <= tile_bitmap_addr;
             col_block_q   <= '0;
@@ -243,8 +255,16 @@ module gna_comb_sched
             end
           end else begin
             if (mul_plier_q[0]) begin
-              mul_acc_q <= mul_acc_q + mul_cand_q;
+              mul_acc_q <= {
+                mul_acc_q[AddrWidth-1:AddrLowWidth] + mul_cand_q[AddrWidth-1:AddrLowWidth]
+                    + AddrHighWidth'(mul_carry_q),
+                mul_low[AddrLowWidth-1:0]
+              };
+            end else begin
+              mul_acc_q[AddrWidth-1:AddrLowWidth] <= mul_acc_q[AddrWidth-1:AddrLowWidth]
+                  + AddrHighWidth'(mul_carry_q);
             end
+            mul_carry_q <= mul_plier_q[0] && mul_low[AddrLowWidth];
             mul_cand_q  <= mul_cand_q << 1;
             mul_plier_q <= mul_plier_q >> 1;
           end
