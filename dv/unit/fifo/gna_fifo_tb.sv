@@ -3,7 +3,7 @@
 module gna_fifo_tb;
 
   localparam int unsigned PhaseCycles = 3000;
-  localparam int unsigned Phases = 5;
+  localparam int unsigned Phases = 6;
   localparam int unsigned Lanes = 4;
 
   logic clk;
@@ -12,6 +12,9 @@ module gna_fifo_tb;
   int unsigned errors[Lanes];
   int unsigned pops[Lanes];
   int unsigned peak[Lanes];
+  int unsigned level_bins[Lanes];
+  logic [Lanes-1:0] swept;
+  int unsigned depths[Lanes] = '{32, 64, 8, 5};
   int unsigned total_errors;
 
   initial clk = 1'b0;
@@ -33,12 +36,14 @@ module gna_fifo_tb;
       .Depth(32),
       .Seed (11)
   ) u_small (
-      .clk_i   (clk),
-      .rst_ni  (rst_n),
-      .phase_i (phase),
-      .errors_o(errors[0]),
-      .pops_o  (pops[0]),
-      .peak_o  (peak[0])
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .phase_i     (phase),
+      .errors_o    (errors[0]),
+      .pops_o      (pops[0]),
+      .peak_o      (peak[0]),
+      .level_bins_o(level_bins[0]),
+      .sweep_done_o(swept[0])
   );
 
   // RAM arrangement at the sizes of the write-back row and bypass FIFOs
@@ -47,12 +52,14 @@ module gna_fifo_tb;
       .Depth(64),
       .Seed (23)
   ) u_row (
-      .clk_i   (clk),
-      .rst_ni  (rst_n),
-      .phase_i (phase),
-      .errors_o(errors[1]),
-      .pops_o  (pops[1]),
-      .peak_o  (peak[1])
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .phase_i     (phase),
+      .errors_o    (errors[1]),
+      .pops_o      (pops[1]),
+      .peak_o      (peak[1]),
+      .level_bins_o(level_bins[1]),
+      .sweep_done_o(swept[1])
   );
 
   gna_fifo_tb_lane #(
@@ -60,12 +67,14 @@ module gna_fifo_tb;
       .Depth(8),
       .Seed (37)
   ) u_bypass (
-      .clk_i   (clk),
-      .rst_ni  (rst_n),
-      .phase_i (phase),
-      .errors_o(errors[2]),
-      .pops_o  (pops[2]),
-      .peak_o  (peak[2])
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .phase_i     (phase),
+      .errors_o    (errors[2]),
+      .pops_o      (pops[2]),
+      .peak_o      (peak[2]),
+      .level_bins_o(level_bins[2]),
+      .sweep_done_o(swept[2])
   );
 
   // RAM arrangement at a depth that is not a power of two
@@ -74,12 +83,14 @@ module gna_fifo_tb;
       .Depth(5),
       .Seed (41)
   ) u_odd (
-      .clk_i   (clk),
-      .rst_ni  (rst_n),
-      .phase_i (phase),
-      .errors_o(errors[3]),
-      .pops_o  (pops[3]),
-      .peak_o  (peak[3])
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .phase_i     (phase),
+      .errors_o    (errors[3]),
+      .pops_o      (pops[3]),
+      .peak_o      (peak[3]),
+      .level_bins_o(level_bins[3]),
+      .sweep_done_o(swept[3])
   );
 
   initial begin
@@ -106,6 +117,14 @@ module gna_fifo_tb;
     if (peak[0] != 32 || peak[1] != 64 || peak[2] != 8 || peak[3] != 5) begin
       $display("ERROR a FIFO never filled");
       total_errors++;
+    end
+    for (int i = 0; i < Lanes; i++) begin
+      $display("lane %0d: %0d of %0d level bins, sweep %s", i, level_bins[i], 3 * depths[i],
+               swept[i] ? "done" : "not done");
+      if (level_bins[i] != 3 * depths[i] || !swept[i]) begin
+        $display("ERROR lane %0d missed a fill level or its sweep", i);
+        total_errors++;
+      end
     end
     if (total_errors != 0) begin
       $display("FAIL gna_fifo_tb: %0d errors", total_errors);

@@ -1,4 +1,4 @@
-// Random traffic and reference queue for one FIFO size
+// Random and swept traffic and reference queue for one FIFO size
 
 module gna_fifo_tb_lane #(
     parameter int unsigned Width = 32,
@@ -11,7 +11,9 @@ module gna_fifo_tb_lane #(
     input  logic        [2:0] phase_i,
     output int unsigned       errors_o,
     output int unsigned       pops_o,
-    output int unsigned       peak_o
+    output int unsigned       peak_o,
+    output int unsigned       level_bins_o,
+    output logic              sweep_done_o
 );
 
   logic                         flush;
@@ -25,6 +27,25 @@ module gna_fifo_tb_lane #(
 
   logic        [     Width-1:0] expected[$];
   int unsigned                  state;
+
+  // Operations of the sweep at each fill level: both, both, both, none, pop, push, both,
+  // none, push, pop, both, both
+  localparam int unsigned PatternLength = 12;
+  localparam logic [1:0] OpNone = 2'd0;
+  localparam logic [1:0] OpPush = 2'd1;
+  localparam logic [1:0] OpPop = 2'd2;
+  localparam logic [1:0] OpBoth = 2'd3;
+  localparam logic [PatternLength-1:0][1:0] Pattern = {
+    OpBoth, OpBoth, OpPop, OpPush, OpNone, OpBoth, OpPush, OpPop, OpNone, OpBoth, OpBoth, OpBoth
+  };
+
+  logic                  sweep_started;
+  logic                  sweep_up;
+  int unsigned           sweep_level;
+  int unsigned           sweep_step;
+  logic        [Depth:0] seen_both;
+  logic        [Depth:0] seen_push;
+  logic        [Depth:0] seen_pop;
 
   gna_fifo #(
       .Width(Width),
@@ -71,11 +92,59 @@ module gna_fifo_tb_lane #(
   // Drive random requests, pushing while full only together with a pop
   always_ff @(negedge clk_i) begin
     if (!rst_ni) begin
-      state <= Seed;
-      push  <= 1'b0;
-      pop   <= 1'b0;
-      flush <= 1'b0;
-      wdata <= '0;
+      state         <= Seed;
+      push          <= 1'b0;
+      pop           <= 1'b0;
+      flush         <= 1'b0;
+      wdata         <= '0;
+      sweep_started <= 1'b0;
+      sweep_up      <= 1'b1;
+      sweep_level   <= 0;
+      sweep_step    <= 0;
+      sweep_done_o  <= 1'b0;
+    end else if (phase_i == 3'd5) begin
+      int unsigned size;
+      logic want_push;
+      logic want_pop;
+      size = expected.size();
+      want_push = 1'b0;
+      want_pop = 1'b0;
+      state <= next_random(state);
+      wdata <= Width'({Width / 32 + 1{next_random(state)}});
+      flush <= !sweep_started;
+
+      // Walk the fill level up to full and back to empty, running the pattern at each level
+      if (!sweep_started) begin
+        sweep_started <= 1'b1;
+      end else if (!sweep_done_o) begin
+        if (size < sweep_level) begin
+          want_push = 1'b1;
+        end else if (size > sweep_level) begin
+          want_pop = 1'b1;
+        end else begin
+          want_push = Pattern[sweep_step][0];
+          want_pop  = Pattern[sweep_step][1];
+          if (sweep_step == PatternLength - 1) begin
+            sweep_step <= 0;
+            if (sweep_up && (sweep_level == Depth)) begin
+              sweep_up    <= 1'b0;
+              sweep_level <= Depth - 1;
+            end else if (sweep_up) begin
+              sweep_level <= sweep_level + 1;
+            end else if (sweep_level == 0) begin
+              sweep_done_o <= 1'b1;
+            end else begin
+              sweep_level <= sweep_level - 1;
+            end
+          end else begin
+            sweep_step <= sweep_step + 1;
+          end
+        end
+      end
+
+      // Keep to the port rules: no pop while empty, no push while full without a pop
+      pop  <= want_pop && (size != 0);
+      push <= want_push && ((size < Depth) || (want_pop && (size != 0)));
     end else begin
       int unsigned draw;
       logic [Width-1:0] word;
@@ -99,10 +168,22 @@ module gna_fifo_tb_lane #(
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       expected.delete();
-      errors_o <= 0;
-      pops_o   <= 0;
-      peak_o   <= 0;
+      errors_o  <= 0;
+      pops_o    <= 0;
+      peak_o    <= 0;
+      seen_both <= '0;
+      seen_push <= '0;
+      seen_pop  <= '0;
     end else begin
+      // Note the operation at each fill level
+      if (!flush && push && pop) begin
+        seen_both[expected.size()] <= 1'b1;
+      end else if (!flush && push) begin
+        seen_push[expected.size()] <= 1'b1;
+      end else if (!flush && pop) begin
+        seen_pop[expected.size()] <= 1'b1;
+      end
+
       if (32'(count) != expected.size()) begin
         $display("ERROR %m: count %0d, expected %0d", count, expected.size());
         errors_o <= errors_o + 1;
@@ -131,5 +212,16 @@ module gna_fifo_tb_lane #(
       end
     end
   end
+
+  // Count the level bins reached: push and pop together at 1 to Depth, push alone at 0 to
+  // Depth - 1 and pop alone at 1 to Depth
+  int unsigned both_bins;
+  int unsigned push_bins;
+  int unsigned pop_bins;
+
+  assign both_bins = $countones(seen_both[Depth:1]);
+  assign push_bins = $countones(seen_push[Depth-1:0]);
+  assign pop_bins = $countones(seen_pop[Depth:1]);
+  assign level_bins_o = both_bins + push_bins + pop_bins;
 
 endmodule
