@@ -23,6 +23,12 @@ Testbench
   IRQ_STATUS and IRQ_ENABLE and checks irq_o against IRQ_STATUS & IRQ_ENABLE;
 * an APB host and a script interpreter, so that each case is a generated
   script of register accesses, waits, resets and memory checks;
+* knobs that write ABORT a set number of cycles after the first read of an
+  address range is issued or after the first error response, and that hold the
+  next read burst touching a chosen beat for a fixed latency;
+* checks, switched on by a case, that no new address other than the status
+  record follows a job's error or abort, that no read or write is open when a
+  status record is issued, and that irq_o rose as often as the model predicts;
 * a cycle watchdog that ends a hung run as a failure.
 
 Every top-level run starts the design from a random register state. A memory
@@ -46,7 +52,9 @@ Unit testbenches
 ``make unit`` runs three unit testbenches. ``dv/unit/mem/`` drives the memory
 interface at its client and AXI ports. ``dv/unit/fifo/`` drives random pushes,
 pops and flushes into four sizes of ``gna_fifo``, both arrangements included,
-and compares its outputs with a reference queue every cycle.
+and compares its outputs with a reference queue every cycle. A last phase sweeps
+each FIFO's fill level from empty to full and back, pushing, popping and doing
+both at every level, and the bench fails unless every level saw all three.
 ``dv/unit/simd/`` drives one SIMD aggregation core at its ports and checks it
 against its own model of the accumulator slots, with directed hazard patterns
 (beats to one block back to back, X, Y, X and X, X streams, beats two to four
@@ -77,10 +85,13 @@ tagged ``ci``, and ``make test-all`` runs all of them.
    * - Row and output widths, tiles
      - ``dims_16``, ``dims_80``, ``dims_144``, ``dims_4000``, ``dims_4096``,
        ``dout_1024``, ``dout_odd16``, ``multi_tile``, ``interval_32n17``,
-       ``cov_tile_sizes``
+       ``cov_tile_sizes``, ``review_simd_widest_rows``, ``address_carries``
+       (outputs, intermediates and bitmaps across 1 MiB boundaries, so that the
+       combination scheduler's and the bypass's halved address adds carry)
    * - Weight streaming and combination back-pressure
      - ``weights_stream``, ``weights_stall``, ``cov_comb_bound``,
-       ``cov_comb_backlog``
+       ``cov_comb_backlog``, ``review_weight_pages_quota``,
+       ``review_weight_land_full``, ``review_skew_weight_waits``
    * - Disperse mode and the split slot table
      - ``disperse_threshold``, ``disperse_zero_chunk``,
        ``review_max_zero_chunk``
@@ -102,12 +113,23 @@ tagged ``ci``, and ``make test-all`` runs all of them.
        ``err_write``, ``err_status``, ``err_index``, ``err_row_ptr``,
        ``err_invalid_fields``, ``err_split_vertex``, ``err_combine_first``,
        ``err_abort``, ``err_collision`` (a read and a write error in one
-       cycle), ``cov_abort_sweep``, ``review_ring_error_*``
+       cycle), ``cov_abort_sweep``, ``review_ring_error_*``,
+       ``review_weight_abort_full``, ``review_weight_abort_landed``,
+       ``review_abort_writeback_full``
+   * - Pass start, stop and abort timing
+     - ``ctrl_abort_fetch``, ``ctrl_abort_pass``, ``ctrl_abort_combine_first``,
+       ``ctrl_abort_after_error``, ``ctrl_enable_abort``
+   * - Errors at the edges of a pass, and no address after the stop
+     - ``ctrl_error_edges``, ``ctrl_stop_writes``, ``ctrl_stop_write_error``,
+       ``ctrl_stop_reads``
+   * - Jobs back to back, tiny jobs and idle gaps
+     - ``ctrl_ring_back_to_back``, ``ctrl_tiny_jobs``, ``ctrl_idle_gaps``
    * - Interrupt mask and clear
      - ``irq_mask``
    * - Reset
      - ``reset_mid_traffic``, ``review_reset_first_cycle`` (reset during an
-       APB access, accesses in the first cycle after reset)
+       APB access, accesses in the first cycle after reset),
+       ``review_weight_reset_full`` (reset with the landing buffer nearly full)
    * - Source window
      - ``mut_window_shared``, ``mut_window_local`` (bounds on feature reads per
        row), ``skip_chain`` and ``chain_ring`` (invalidation between jobs)
