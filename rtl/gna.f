@@ -18,6 +18,7 @@ rtl/lib/gna_fifo_ram.sv
 rtl/lib/gna_fifo.sv
 rtl/lib/gna_clock_gate.sv
 rtl/lib/gna_reset_sync.sv
+rtl/lib/gna_ctrl_pipe.sv
 rtl/cmd/gna_cmd_decode.sv
 rtl/cmd/gna_cmd_counters.sv
 rtl/cmd/gna_cmd.sv

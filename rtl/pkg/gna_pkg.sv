@@ -62,6 +62,9 @@ package gna_pkg;
   localparam int unsigned ScaleWidth = 16;
   localparam int unsigned ShiftWidth = 6;
 
+  // Cycles from the pass control of gna_cmd to the logic of every unit
+  localparam int unsigned CtrlLatency = 2;
+
   typedef logic [AddrWidth-1:0] addr_t;
   typedef logic [BeatWidth-1:0] beat_t;
   typedef logic [BeatBytes-1:0] strb_t;
