@@ -25,7 +25,10 @@ module gna_cmd
            gna_bias_if.src         bias
 );
 
-  localparam int unsigned MinPassCycles = 4;
+  // The units see a pass start or stop CtrlLatency cycles after this unit, so
+  // their idle reports are read only once they reflect it
+  localparam int unsigned MinPassCycles = 4 + CtrlLatency;
+  localparam int unsigned DrainGuardCycles = CtrlLatency + 1;
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -70,6 +73,7 @@ module gna_cmd
   logic stop_q;
   logic fetch_failed_q;
   logic [2:0] run_count_q;
+  logic [CtrlLatency-1:0] ctrl_trail_q;
   logic [6:0] bias_issued_q;
   logic [6:0] bias_received_q;
   logic [31:0] job_tiles_q;
@@ -87,8 +91,9 @@ module gna_cmd
 
   assign busy = (state_q != ST_IDLE);
 
-  // Clock request: a job runs, the ring has work, or an APB access starts
-  assign active_o = busy || psel_i
+  // Clock request: a job runs, the control is on its way to the units, the
+  // ring has work, or an APB access starts
+  assign active_o = busy || psel_i || ctrl.ctrl_pending
       || (enable_q && !err_valid_q && (ring_size_q != '0) && (head_q != tail_q));
   assign apb_access = psel_i && penable_i && rst_ni;
   assign apb_write = apb_access && pwrite_i;
@@ -239,7 +244,8 @@ module gna_cmd
     end else begin
       unique case (state_q)
         ST_IDLE: begin
-          if (enable_q && !err_valid_q && (ring_size_q != '0) && (head_q != tail_q)) begin
+          if (enable_q && !err_valid_q && (ring_size_q != '0) && (head_q != tail_q)
+              && !ctrl.ctrl_pending) begin
             desc_addr_q <= {ring_base_q, 8'd0} + AddrWidth'({head_q, 8'd0});
             beats_seen_q <= '0;
             fetch_failed_q <= 1'b0;
@@ -314,7 +320,9 @@ module gna_cmd
         end
 
         ST_DRAIN: begin
-          if (all_idle) begin
+          if (run_count_q != 3'(DrainGuardCycles)) begin
+            run_count_q <= run_count_q + 3'd1;
+          end else if (all_idle) begin
             state_q <= fetch_failed_q ? ST_FINISH : ST_STATUS_REQ;
           end
         end
@@ -355,6 +363,7 @@ module gna_cmd
       if (job_error) begin
         stop_q <= 1'b1;
         fetch_failed_q <= fetch_error;
+        run_count_q <= '0;
         state_q <= ST_DRAIN;
       end
     end
@@ -572,6 +581,20 @@ module gna_cmd
   assign ctrl.pass_start = (state_q == ST_START);
   assign ctrl.stop = stop_q;
   assign ctrl.test_mode = test_mode_i;
+
+  // Track pass starts and stops on their way to the units, whose clocks must
+  // run until their copies have taken the new value
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ctrl_trail_q <= '0;
+    end else begin
+      ctrl_trail_q <= (ctrl_trail_q << 1) | CtrlLatency'(ctrl.pass_start || ctrl.stop);
+    end
+  end
+
+  assign ctrl.ctrl_pending = |ctrl_trail_q;
+
+  // Memory settings
   assign ctrl.mem_cfg.share_edge = share_q[7:0];
   assign ctrl.mem_cfg.share_gather = share_q[15:8];
   assign ctrl.mem_cfg.share_weight = share_q[23:16];

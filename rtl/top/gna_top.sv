@@ -99,7 +99,9 @@ module gna_top
   );
 
   // Unit clock gates: on while a unit holds work, has inputs arriving or has
-  // transactions outstanding, and always in reset and test mode
+  // transactions outstanding, and always in reset and test mode. A pass start
+  // or stop holds the gates of the units that copy it open until their copies
+  // have settled.
   logic in_reset;
   logic pass_event;
   logic cmd_en;
@@ -112,7 +114,7 @@ module gna_top
   logic comb_en;
 
   assign in_reset = !rst_n;
-  assign pass_event = ctrl.pass_start || ctrl.stop;
+  assign pass_event = ctrl.pass_start || ctrl.stop || ctrl.ctrl_pending;
 
   assign cmd_en = in_reset || cmd_active || desc_rd.rsp_valid || status_wr.rsp_valid;
   assign mem_en = in_reset || ctrl.stop || !ctrl.mem_rd_idle || !ctrl.mem_wr_idle
