@@ -36,16 +36,34 @@ module gna_abc
   logic handover_fire;
   logic [CountWidth-1:0] open_blocks;
 
+  // Copy the pass control near its loads
+  logic pass_start;
+  logic stop;
+  pass_cfg_t pass_cfg;
+
+  gna_ctrl_pipe #(
+      .Stages(CtrlLatency)
+  ) u_ctrl_pipe (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pass_start_i(ctrl.pass_start),
+      .stop_i      (ctrl.stop),
+      .cfg_i       (ctrl.cfg),
+      .pass_start_o(pass_start),
+      .stop_o      (stop),
+      .cfg_o       (pass_cfg)
+  );
+
   // Tile opening
   assign open_bank = (state_q[0] == BANK_FREE) ? 1'b0 : 1'b1;
-  assign tile.open_ready = !ctrl.stop && ((state_q[0] == BANK_FREE) || (state_q[1] == BANK_FREE));
+  assign tile.open_ready = !stop && ((state_q[0] == BANK_FREE) || (state_q[1] == BANK_FREE));
   assign tile.open_bank = open_bank;
   assign open_fire = tile.open_valid && tile.open_ready;
-  assign open_blocks = CountWidth'(tile.open_vertices * ctrl.cfg.blocks_per_row);
+  assign open_blocks = CountWidth'(tile.open_vertices * pass_cfg.blocks_per_row);
 
   // Handover of the oldest full bank
   assign rd.tile_valid = (state_q[oldest_q] == BANK_FULL)
-      && (state_q[!oldest_q] != BANK_DRAINING) && !ctrl.stop;
+      && (state_q[!oldest_q] != BANK_DRAINING) && !stop;
   assign rd.tile_bank = oldest_q;
   assign rd.tile_first = first_q[oldest_q];
   assign rd.tile_vertices = vertices_q[oldest_q];
@@ -62,7 +80,7 @@ module gna_abc
       first_q <= '0;
       vertices_q <= '0;
       oldest_q <= 1'b0;
-    end else if (ctrl.stop) begin
+    end else if (stop) begin
       state_q   <= {AbcBanks{BANK_FREE}};
       written_q <= '0;
     end else begin

@@ -53,7 +53,7 @@ endmodule
 bind gna_abc gna_abc_checker u_abc_checker (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .stop         (ctrl.stop),
+    .stop         (stop),
     .state_q      (state_q),
     .wr_valid     (wr.valid),
     .wr_bank      (wr.bank),

@@ -25,18 +25,96 @@ module gna_comb
   localparam int unsigned MapWidth = MaxOutputs / BlockBytes;
   localparam int unsigned LineWidth = AddrWidth - 6;
 
+  // Copy the pass control at the boundary, then once more near the skew
+  // buffers, each group of array rows, the write-back and the rest
+  logic unit_start;
+  logic unit_stop;
+  pass_cfg_t unit_cfg;
+  logic pass_start;
+  logic stop;
+  pass_cfg_t pass_cfg;
+  logic feed_stop;
+  logic feed_start;
+  logic out_stop;
+  logic out_start;
+  pass_cfg_t out_cfg;
+  // Only the start and stop of the skew copy are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  pass_cfg_t feed_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  gna_ctrl_pipe #(
+      .Stages(1)
+  ) u_ctrl_pipe (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pass_start_i(ctrl.pass_start),
+      .stop_i      (ctrl.stop),
+      .cfg_i       (ctrl.cfg),
+      .pass_start_o(unit_start),
+      .stop_o      (unit_stop),
+      .cfg_o       (unit_cfg)
+  );
+
+  gna_ctrl_pipe #(
+      .Stages(CtrlLatency - 1)
+  ) u_ctrl_main (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pass_start_i(unit_start),
+      .stop_i      (unit_stop),
+      .cfg_i       (unit_cfg),
+      .pass_start_o(pass_start),
+      .stop_o      (stop),
+      .cfg_o       (pass_cfg)
+  );
+
+  gna_ctrl_pipe #(
+      .Stages(CtrlLatency - 1)
+  ) u_ctrl_feed (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pass_start_i(unit_start),
+      .stop_i      (unit_stop),
+      .cfg_i       (unit_cfg),
+      .pass_start_o(feed_start),
+      .stop_o      (feed_stop),
+      .cfg_o       (feed_cfg)
+  );
+
+  gna_ctrl_pipe #(
+      .Stages(CtrlLatency - 1)
+  ) u_ctrl_out (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pass_start_i(unit_start),
+      .stop_i      (unit_stop),
+      .cfg_i       (unit_cfg),
+      .pass_start_o(out_start),
+      .stop_o      (out_stop),
+      .cfg_o       (out_cfg)
+  );
+
   // Pass mode
   logic flush;
+  logic feed_flush;
+  logic out_flush;
+  logic out_bypass;
+  logic out_bias_en;
+  logic out_relu_en;
   logic bypass;
   logic array_mode;
   logic bias_en;
-  logic relu_en;
 
-  assign flush      = ctrl.stop || ctrl.pass_start;
-  assign bypass     = ctrl.cfg.comb_mode == COMB_BYPASS;
-  assign array_mode = !bypass;
-  assign bias_en    = ctrl.cfg.comb_mode == COMB_ARRAY;
-  assign relu_en    = bias_en && ctrl.cfg.relu_en;
+  assign flush       = stop || pass_start;
+  assign feed_flush  = feed_stop || feed_start;
+  assign out_flush   = out_stop || out_start;
+  assign out_bypass  = out_cfg.comb_mode == COMB_BYPASS;
+  assign out_bias_en = out_cfg.comb_mode == COMB_ARRAY;
+  assign out_relu_en = out_bias_en && out_cfg.relu_en;
+  assign bypass      = pass_cfg.comb_mode == COMB_BYPASS;
+  assign array_mode  = !bypass;
+  assign bias_en     = pass_cfg.comb_mode == COMB_ARRAY;
 
   // Loader
   logic                       param_write;
@@ -65,16 +143,16 @@ module gna_comb
   ) u_loader (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .flush_i        (ctrl.stop),
-      .start_i        (ctrl.pass_start && array_mode),
+      .flush_i        (stop),
+      .start_i        (pass_start && array_mode),
       .bias_en_i      (bias_en),
-      .features_i     (ctrl.cfg.features),
-      .outputs_i      (ctrl.cfg.outputs),
-      .tile_vertices_i(ctrl.cfg.tile_vertices),
-      .count_i        (ctrl.cfg.count),
-      .weight_addr_i  (ctrl.cfg.weight_addr),
-      .bias_addr_i    (ctrl.cfg.bias_addr),
-      .scale_addr_i   (ctrl.cfg.scale_addr),
+      .features_i     (pass_cfg.features),
+      .outputs_i      (pass_cfg.outputs),
+      .tile_vertices_i(pass_cfg.tile_vertices),
+      .count_i        (pass_cfg.count),
+      .weight_addr_i  (pass_cfg.weight_addr),
+      .bias_addr_i    (pass_cfg.bias_addr),
+      .scale_addr_i   (pass_cfg.scale_addr),
       .req_valid_o    (mem_rd.req_valid),
       .req_ready_i    (mem_rd.req_ready),
       .req_addr_o     (mem_rd.req_addr),
@@ -173,7 +251,7 @@ module gna_comb
       .rst_ni         (rst_ni),
       .flush_i        (flush),
       .enable_i       (array_mode),
-      .blocks_i       (ctrl.cfg.blocks_per_row),
+      .blocks_i       (pass_cfg.blocks_per_row),
       .col_blocks_i   (col_blocks),
       .tile_valid_i   (abc.tile_valid),
       .tile_ready_o   (fetch_tile_ready),
@@ -222,13 +300,13 @@ module gna_comb
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .flush_i           (flush),
-      .features_i        (ctrl.cfg.features),
+      .features_i        (pass_cfg.features),
       .col_blocks_i      (col_blocks),
       .block_beats_i     (block_beats),
-      .out_addr_i        (ctrl.cfg.out_addr),
-      .out_stride_i      (ctrl.cfg.out_stride),
-      .out_bitmap_addr_i (ctrl.cfg.out_bitmap_addr),
-      .bitmap_en_i       (ctrl.cfg.out_bitmap_en),
+      .out_addr_i        (pass_cfg.out_addr),
+      .out_stride_i      (pass_cfg.out_stride),
+      .out_bitmap_addr_i (pass_cfg.out_bitmap_addr),
+      .bitmap_en_i       (pass_cfg.out_bitmap_en),
       .tile_push_i       (fetch_push),
       .tile_first_i      (abc.tile_first),
       .tile_vertices_i   (abc.tile_vertices),
@@ -280,7 +358,7 @@ module gna_comb
   ) u_skew (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .flush_i      (flush),
+      .flush_i      (feed_flush),
       .feed_valid_i (feed_valid),
       .feed_first_i (feed_first),
       .feed_last_i  (feed_last),
@@ -302,17 +380,46 @@ module gna_comb
       .col_weight_o (col_weight)
   );
 
-  // Systolic array
+  // Systolic array, its flush copied once more for each group of rows
+  localparam int unsigned RowGroups = 8;
+  localparam int unsigned GroupRows = Dim / RowGroups;
+
+  logic [Dim-1:0]       row_flush;
   logic [Dim-1:0]       col_valid;
   logic [Dim-1:0]       col_first;
   logic [Dim-1:0][31:0] col_sum;
+
+  for (genvar g = 0; g < RowGroups; g++) begin : g_row_group
+    logic group_start;
+    logic group_stop;
+    // Only the start and stop of the group's copy are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    pass_cfg_t group_cfg;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    gna_ctrl_pipe #(
+        .Stages(CtrlLatency - 1)
+    ) u_ctrl_rows (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .pass_start_i(unit_start),
+        .stop_i      (unit_stop),
+        .cfg_i       (unit_cfg),
+        .pass_start_o(group_start),
+        .stop_o      (group_stop),
+        .cfg_o       (group_cfg)
+    );
+
+    assign row_flush[g*GroupRows+:GroupRows] = {GroupRows{group_stop || group_start}};
+  end
 
   gna_comb_array #(
       .Dim(Dim)
   ) u_array (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .flush_i      (flush),
+      .row_flush_i  (row_flush),
+      .bus_flush_i  (out_flush),
       .row_valid_i  (row_valid),
       .row_first_i  (row_first),
       .row_last_i   (row_last),
@@ -337,9 +444,9 @@ module gna_comb
     gna_comb_lane u_lane (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
-        .flush_i  (flush),
-        .bias_en_i(bias_en),
-        .relu_en_i(relu_en),
+        .flush_i  (out_flush),
+        .bias_en_i(out_bias_en),
+        .relu_en_i(out_relu_en),
         .bias_i   (lane_bias[c]),
         .scale_i  (lane_scale[c]),
         .shift_i  (lane_shift[c]),
@@ -362,7 +469,7 @@ module gna_comb
   ) u_deskew (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .flush_i(flush),
+      .flush_i(out_flush),
       .valid_i(lane_valid),
       .first_i(lane_first[0]),
       .data_i (lane_data),
@@ -397,12 +504,12 @@ module gna_comb
       .rst_ni           (rst_ni),
       .flush_i          (flush),
       .enable_i         (bypass),
-      .bitmap_en_i      (ctrl.cfg.out_bitmap_en),
-      .blocks_i         (ctrl.cfg.blocks_per_row),
-      .outputs_i        (ctrl.cfg.outputs),
-      .out_addr_i       (ctrl.cfg.out_addr),
-      .out_stride_i     (ctrl.cfg.out_stride),
-      .out_bitmap_addr_i(ctrl.cfg.out_bitmap_addr),
+      .bitmap_en_i      (pass_cfg.out_bitmap_en),
+      .blocks_i         (pass_cfg.blocks_per_row),
+      .outputs_i        (pass_cfg.outputs),
+      .out_addr_i       (pass_cfg.out_addr),
+      .out_stride_i     (pass_cfg.out_stride),
+      .out_bitmap_addr_i(pass_cfg.out_bitmap_addr),
       .tile_valid_i     (abc.tile_valid),
       .tile_ready_o     (bypass_tile_ready),
       .tile_first_i     (abc.tile_first),
@@ -439,12 +546,12 @@ module gna_comb
   ) u_out (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
-      .flush_i                (flush),
-      .stop_i                 (ctrl.stop),
-      .bypass_i               (bypass),
-      .bitmap_en_i            (ctrl.cfg.out_bitmap_en),
-      .outputs_i              (ctrl.cfg.outputs),
-      .out_stride_i           (ctrl.cfg.out_stride),
+      .flush_i                (out_flush),
+      .stop_i                 (out_stop),
+      .bypass_i               (out_bypass),
+      .bitmap_en_i            (out_cfg.out_bitmap_en),
+      .outputs_i              (out_cfg.outputs),
+      .out_stride_i           (out_cfg.out_stride),
       .desc_push_i            (desc_push),
       .desc_row_addr_i        (desc_row_addr),
       .desc_bitmap_addr_i     (desc_bitmap_addr),

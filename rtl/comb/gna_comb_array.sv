@@ -7,7 +7,8 @@ module gna_comb_array
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
-    input  logic                 flush_i,
+    input  logic [Dim-1:0]       row_flush_i,
+    input  logic                 bus_flush_i,
     // Rows, already skewed
     input  logic [Dim-1:0]       row_valid_i,
     input  logic [Dim-1:0]       row_first_i,
@@ -47,7 +48,7 @@ module gna_comb_array
       gna_comb_pe u_pe (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
-          .flush_i    (flush_i),
+          .flush_i    (row_flush_i[r]),
           .valid_i    (valid_h[r][c]),
           .first_i    (first_h[r][c]),
           .last_i     (last_h[r][c]),
@@ -91,7 +92,7 @@ module gna_comb_array
     end
 
     always_ff @(posedge clk_i) begin
-      if (!rst_ni || flush_i) begin
+      if (!rst_ni || bus_flush_i) begin
         low_valid_q    <= 1'b0;
         low_first_q    <= 1'b0;
         col_valid_o[c] <= 1'b0;

@@ -171,9 +171,9 @@ endmodule
 bind gna_comb gna_comb_checker u_comb_checker (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
-    .stop_i           (ctrl.stop),
-    .pass_start_i     (ctrl.pass_start),
-    .cfg_i            (ctrl.cfg),
+    .stop_i           (stop),
+    .pass_start_i     (pass_start),
+    .cfg_i            (pass_cfg),
     .comb_idle_i      (ctrl.comb_idle),
     .perf_array_en_i  (ctrl.perf_array_en),
     .perf_mac_i       (ctrl.perf_mac),

@@ -151,23 +151,41 @@ module gna_edge
   logic active_q;
   logic unit_busy;
 
+  // Copy the pass control near its loads
+  logic pass_start;
+  logic stop;
+  pass_cfg_t pass_cfg;
+
+  gna_ctrl_pipe #(
+      .Stages(CtrlLatency)
+  ) u_ctrl_pipe (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pass_start_i(ctrl.pass_start),
+      .stop_i      (ctrl.stop),
+      .cfg_i       (ctrl.cfg),
+      .pass_start_o(pass_start),
+      .stop_o      (stop),
+      .cfg_o       (pass_cfg)
+  );
+
   // Hold the pass configuration locally and start the row-pointer walk one cycle later
   always_ff @(posedge clk_i) begin
-    if (ctrl.pass_start) begin
-      cfg <= ctrl.cfg;
+    if (pass_start) begin
+      cfg <= pass_cfg;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || ctrl.stop) begin
+    if (!rst_ni || stop) begin
       start_q <= 1'b0;
     end else begin
-      start_q <= ctrl.pass_start;
+      start_q <= pass_start;
     end
   end
 
   assign unused_test_mode = ctrl.test_mode;
-  assign clear = ctrl.pass_start || ctrl.stop;
+  assign clear = pass_start || stop;
 
   // Stop issuing after an error until stop or the next pass
   assign rsp_failed = rsp_err_q;
@@ -187,7 +205,7 @@ module gna_edge
   ) u_rowptr (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .flush_i        (ctrl.stop),
+      .flush_i        (stop),
       .start_i        (start_q),
       .halt_i         (halt),
       .row_ptr_addr_i (cfg.row_ptr_addr),
@@ -377,7 +395,7 @@ module gna_edge
   assign source_slot[StreamIndex] = SlotFieldWidth'(index_req_slot);
   assign source_slot[StreamWeight] = SlotFieldWidth'(weight_req_slot);
   assign source_slot[StreamBitmap] = SlotFieldWidth'(bitmap_req_slot);
-  assign req_load = (!req_valid_q || mem_rd.req_ready) && !halt && !ctrl.stop;
+  assign req_load = (!req_valid_q || mem_rd.req_ready) && !halt && !stop;
 
   always_comb begin
     grant_any   = 1'b0;
@@ -417,7 +435,7 @@ module gna_edge
     end
   end
 
-  assign mem_rd.req_valid = req_valid_q && !ctrl.stop;
+  assign mem_rd.req_valid = req_valid_q && !stop;
   assign mem_rd.req_addr = req_addr_q;
   assign mem_rd.req_beats_m1 = req_beats_m1_q;
   assign mem_rd.req_tag = req_tag_q;
@@ -425,7 +443,7 @@ module gna_edge
 
   // Count read beats in flight, which stop discards
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || ctrl.stop) begin
+    if (!rst_ni || stop) begin
       outstanding_q <= '0;
     end else begin
       outstanding_q <= outstanding_q
@@ -441,7 +459,7 @@ module gna_edge
   assign rsp_slot = mem_rd.rsp_tag[SlotFieldWidth-1:0] + SlotFieldWidth'(mem_rd.rsp_beat);
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || ctrl.stop) begin
+    if (!rst_ni || stop) begin
       rsp_valid_q    <= 1'b0;
       rsp_err_q      <= 1'b0;
       stream_valid_q <= '0;
@@ -505,9 +523,9 @@ module gna_edge
       req_valid_q || (outstanding_q != '0);
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || ctrl.stop) begin
+    if (!rst_ni || stop) begin
       active_q <= 1'b0;
-    end else if (ctrl.pass_start) begin
+    end else if (pass_start) begin
       active_q <= 1'b1;
     end else if (!unit_busy) begin
       active_q <= 1'b0;

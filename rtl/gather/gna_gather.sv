@@ -30,7 +30,6 @@ module gna_gather
     win_addr_t               addr;
   } lookup_t;
 
-  logic stop;
   logic [SlotLog2Width-1:0] slot_log2;
   logic [SlotLog2Width-1:0] slot_log2_q;
   win_addr_t slot_mask_q;
@@ -119,12 +118,80 @@ module gna_gather
   logic perf_hit_q;
   logic perf_miss_q;
 
-  assign stop = ctrl.stop;
+  // Copy the pass control at the boundary, then once more near the banks, the
+  // staging and the rest
+  logic unit_start;
+  logic unit_stop;
+  pass_cfg_t unit_cfg;
+  logic pass_start;
+  logic stop;
+  pass_cfg_t pass_cfg;
+  logic banks_stop;
+  logic stage_stop;
+  // Only the stop of the bank and staging copies is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic banks_start;
+  pass_cfg_t banks_cfg;
+  logic stage_start;
+  pass_cfg_t stage_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  gna_ctrl_pipe #(
+      .Stages(1)
+  ) u_ctrl_pipe (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pass_start_i(ctrl.pass_start),
+      .stop_i      (ctrl.stop),
+      .cfg_i       (ctrl.cfg),
+      .pass_start_o(unit_start),
+      .stop_o      (unit_stop),
+      .cfg_o       (unit_cfg)
+  );
+
+  gna_ctrl_pipe #(
+      .Stages(CtrlLatency - 1)
+  ) u_ctrl_main (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pass_start_i(unit_start),
+      .stop_i      (unit_stop),
+      .cfg_i       (unit_cfg),
+      .pass_start_o(pass_start),
+      .stop_o      (stop),
+      .cfg_o       (pass_cfg)
+  );
+
+  gna_ctrl_pipe #(
+      .Stages(CtrlLatency - 1)
+  ) u_ctrl_banks (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pass_start_i(unit_start),
+      .stop_i      (unit_stop),
+      .cfg_i       (unit_cfg),
+      .pass_start_o(banks_start),
+      .stop_o      (banks_stop),
+      .cfg_o       (banks_cfg)
+  );
+
+  gna_ctrl_pipe #(
+      .Stages(CtrlLatency - 1)
+  ) u_ctrl_stage (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pass_start_i(unit_start),
+      .stop_i      (unit_stop),
+      .cfg_i       (unit_cfg),
+      .pass_start_o(stage_start),
+      .stop_o      (stage_stop),
+      .cfg_o       (stage_cfg)
+  );
 
   // Size the slot as the row's block count rounded up to a power of two
   always_comb begin
     logic [BlockCountWidth-1:0] last_block;
-    last_block = ctrl.cfg.blocks_per_row - 1'b1;
+    last_block = pass_cfg.blocks_per_row - 1'b1;
     slot_log2  = '0;
     for (int i = 0; i < BlockCountWidth; i++) begin
       if (last_block[i]) begin
@@ -138,7 +205,7 @@ module gna_gather
       slot_log2_q  <= '0;
       slot_mask_q  <= '1;
       index_mask_q <= '1;
-    end else if (ctrl.pass_start) begin
+    end else if (pass_start) begin
       slot_log2_q  <= slot_log2;
       slot_mask_q  <= win_addr_t'('1) << slot_log2;
       index_mask_q <= win_addr_t'('1) >> slot_log2;
@@ -147,9 +214,9 @@ module gna_gather
 
   // Keep the feature array of the pass beside the address pipeline
   always_ff @(posedge clk_i) begin
-    if (ctrl.pass_start) begin
-      stride_q    <= ctrl.cfg.feat_stride[31:$clog2(BlockBytes)];
-      feat_base_q <= ctrl.cfg.feat_addr[AddrWidth-1:$clog2(BlockBytes)];
+    if (pass_start) begin
+      stride_q    <= pass_cfg.feat_stride[31:$clog2(BlockBytes)];
+      feat_base_q <= pass_cfg.feat_addr[AddrWidth-1:$clog2(BlockBytes)];
     end
   end
 
@@ -274,7 +341,7 @@ module gna_gather
   gna_gather_tags u_tags (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .clear_i      (ctrl.pass_start),
+      .clear_i      (pass_start),
       .slot_mask_i  (slot_mask_q),
       .read_valid_i (a_valid_q),
       .read_index_i (a_q.index),
@@ -328,7 +395,7 @@ module gna_gather
   ) u_banks (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (stop),
+      .flush_i     (banks_stop),
       .slot_mask_i (slot_mask_q),
       .read_i      (hit_banks & {WindowBanks{c_valid_q}}),
       .read_line_i (c_q.addr[WinAddrWidth-1:BankWidth]),
@@ -449,7 +516,7 @@ module gna_gather
   ) u_stage (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (stop),
+      .flush_i    (stage_stop),
       .next_push_i(hit_banks & {WindowBanks{c_valid_q}}),
       .next_core_i(c_q.core),
       .push_beat_i(stage_entry),

@@ -319,7 +319,7 @@ bind gna_gather gna_gather_checker #(
 ) u_gather_checker (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .stop          (ctrl.stop),
+    .stop          (stop),
     .gather_idle   (ctrl.gather_idle),
     .slot_log2_q   (slot_log2_q),
     .greq_valid    (greq.valid),

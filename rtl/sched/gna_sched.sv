@@ -101,14 +101,32 @@ module gna_sched
   logic dispatch_pending;
   logic issue_pending;
 
-  assign flush = ctrl.stop;
-  assign mean  = (ctrl.cfg.agg_op == AGG_MEAN);
+  // Copy the pass control near its loads
+  logic pass_start;
+  logic stop;
+  pass_cfg_t pass_cfg;
+
+  gna_ctrl_pipe #(
+      .Stages(CtrlLatency)
+  ) u_ctrl_pipe (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pass_start_i(ctrl.pass_start),
+      .stop_i      (ctrl.stop),
+      .cfg_i       (ctrl.cfg),
+      .pass_start_o(pass_start),
+      .stop_o      (stop),
+      .cfg_o       (pass_cfg)
+  );
+
+  assign flush = stop;
+  assign mean  = (pass_cfg.agg_op == AGG_MEAN);
 
   // Blocks inside the row, set once per pass
   always_ff @(posedge clk_i) begin
-    if (ctrl.pass_start) begin
+    if (pass_start) begin
       for (int b = 0; b < BitmapWidth; b++) begin
-        row_mask_q[b] <= (BlockCountWidth'(b) < ctrl.cfg.blocks_per_row);
+        row_mask_q[b] <= (BlockCountWidth'(b) < pass_cfg.blocks_per_row);
       end
     end
   end
@@ -122,12 +140,12 @@ module gna_sched
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .flush_i            (flush),
-      .self_en_i          (ctrl.cfg.self_en),
+      .self_en_i          (pass_cfg.self_en),
       .mean_i             (mean),
-      .self_factor_i      (ctrl.cfg.self_factor),
-      .skip_en_i          (ctrl.cfg.skip_en),
-      .concentrated_only_i(ctrl.cfg.concentrated_only),
-      .threshold_i        (ctrl.cfg.threshold),
+      .self_factor_i      (pass_cfg.self_factor),
+      .skip_en_i          (pass_cfg.skip_en),
+      .concentrated_only_i(pass_cfg.concentrated_only),
+      .threshold_i        (pass_cfg.threshold),
       .row_mask_i         (row_mask_q),
       .rec_valid_i        (rec.valid),
       .rec_ready_o        (rec.ready),
@@ -173,10 +191,10 @@ module gna_sched
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .flush_i        (flush),
-      .pass_start_i   (ctrl.pass_start),
-      .first_i        (ctrl.cfg.first),
-      .count_i        (ctrl.cfg.count),
-      .tile_vertices_i(ctrl.cfg.tile_vertices),
+      .pass_start_i   (pass_start),
+      .first_i        (pass_cfg.first),
+      .count_i        (pass_cfg.count),
+      .tile_vertices_i(pass_cfg.tile_vertices),
       .open_valid_o   (tile.open_valid),
       .open_ready_i   (tile.open_ready),
       .open_first_o   (tile.open_first),
@@ -217,9 +235,9 @@ module gna_sched
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .flush_i           (flush),
-      .blocks_per_row_i  (ctrl.cfg.blocks_per_row),
-      .segments_per_row_i(ctrl.cfg.segments_per_row),
-      .self_en_i         (ctrl.cfg.self_en),
+      .blocks_per_row_i  (pass_cfg.blocks_per_row),
+      .segments_per_row_i(pass_cfg.segments_per_row),
+      .self_en_i         (pass_cfg.self_en),
       .ready_valid_i     (ready_valid),
       .ready_slot_i      (ready_slot),
       .slot_vertex_i     (slot_vertex),

@@ -92,8 +92,43 @@ module gna_simd
   logic                                                           bias_en_q;
   logic                                                           relu_en_q;
 
+  // Copy the pass control at the boundary, then once more near each core and
+  // the rest
+  logic                                                           unit_start;
+  logic                                                           unit_stop;
+  pass_cfg_t                                                      unit_cfg;
+  logic                                                           pass_start;
+  logic                                                           stop;
+  pass_cfg_t                                                      pass_cfg;
+
+  gna_ctrl_pipe #(
+      .Stages(1)
+  ) u_ctrl_pipe (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pass_start_i(ctrl.pass_start),
+      .stop_i      (ctrl.stop),
+      .cfg_i       (ctrl.cfg),
+      .pass_start_o(unit_start),
+      .stop_o      (unit_stop),
+      .cfg_o       (unit_cfg)
+  );
+
+  gna_ctrl_pipe #(
+      .Stages(CtrlLatency - 1)
+  ) u_ctrl_main (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pass_start_i(unit_start),
+      .stop_i      (unit_stop),
+      .cfg_i       (unit_cfg),
+      .pass_start_o(pass_start),
+      .stop_o      (stop),
+      .cfg_o       (pass_cfg)
+  );
+
   // Drop all work on stop and clear pass state on pass start
-  assign flush = ctrl.stop || ctrl.pass_start;
+  assign flush = stop || pass_start;
 
   // Register the pass settings at pass start
   always_ff @(posedge clk_i) begin
@@ -104,18 +139,18 @@ module gna_simd
       agg_shift_q <= '0;
       bias_en_q   <= 1'b0;
       relu_en_q   <= 1'b0;
-    end else if (ctrl.pass_start) begin
-      agg_op_q    <= ctrl.cfg.agg_op;
-      features_q  <= ctrl.cfg.features;
-      agg_scale_q <= ctrl.cfg.agg_scale;
-      agg_shift_q <= ctrl.cfg.agg_shift;
-      bias_en_q   <= ctrl.cfg.simd_bias_en;
-      relu_en_q   <= ctrl.cfg.simd_relu_en;
+    end else if (pass_start) begin
+      agg_op_q    <= pass_cfg.agg_op;
+      features_q  <= pass_cfg.features;
+      agg_scale_q <= pass_cfg.agg_scale;
+      agg_shift_q <= pass_cfg.agg_shift;
+      bias_en_q   <= pass_cfg.simd_bias_en;
+      relu_en_q   <= pass_cfg.simd_relu_en;
     end
   end
 
   // Accept every open outside stop, because the scheduler opens only free slots
-  assign work.open_ready = !ctrl.stop;
+  assign work.open_ready = !stop;
   assign open            = work.open_valid && work.open_ready;
 
   for (genvar core = 0; core < NumCores; core++) begin : g_core
@@ -123,12 +158,20 @@ module gna_simd
     logic core_release;
     logic core_en;
     logic core_clk;
+    logic core_start;
+    logic core_stop;
+    logic core_flush;
+    // Only the start and stop of the core's copy are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    pass_cfg_t core_cfg;
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    // Per-core clock: an idle core stops and holds its registers
+    // Per-core clock: an idle core stops and holds its registers. The clock
+    // also runs while a pass start or stop passes through the core's copy.
     assign core_open = open && (work.open_core == CoreWidth'(core));
     assign core_release = release_valid && (release_core == CoreWidth'(core));
-    assign core_en = !rst_ni || flush || !core_idle[core] || core_open || beat.valid[core]
-        || core_release;
+    assign core_en = !rst_ni || unit_start || unit_stop || core_start || core_stop
+        || !core_idle[core] || core_open || beat.valid[core] || core_release;
 
     gna_clock_gate u_core_gate (
         .clk_i    (clk_i),
@@ -137,12 +180,27 @@ module gna_simd
         .clk_o    (core_clk)
     );
 
+    gna_ctrl_pipe #(
+        .Stages(CtrlLatency - 1)
+    ) u_ctrl_core (
+        .clk_i       (core_clk),
+        .rst_ni      (rst_ni),
+        .pass_start_i(unit_start),
+        .stop_i      (unit_stop),
+        .cfg_i       (unit_cfg),
+        .pass_start_o(core_start),
+        .stop_o      (core_stop),
+        .cfg_o       (core_cfg)
+    );
+
+    assign core_flush = core_stop || core_start;
+
     gna_simd_core #(
         .GroupLanes(GroupLanes)
     ) u_core (
         .clk_i             (core_clk),
         .rst_ni            (rst_ni),
-        .flush_i           (flush),
+        .flush_i           (core_flush),
         .agg_op_i          (agg_op_q),
         .features_i        (features_q),
         .open_i            (core_open),
@@ -156,7 +214,7 @@ module gna_simd
         .open_split_slot_i (work.open_split_slot),
         .open_abc_bank_i   (work.open_abc_bank),
         .open_abc_addr_i   (work.open_abc_addr),
-        .beat_valid_i      (beat.valid[core] && !ctrl.stop),
+        .beat_valid_i      (beat.valid[core] && !core_stop),
         .beat_slot_i       (beat.slot[core]),
         .beat_block_i      (beat.block[core]),
         .beat_coef_i       (beat.coef[core]),
@@ -215,7 +273,7 @@ module gna_simd
       .chunk_abc_addr_i  (drain_abc_addr),
       .retire_valid_o    (work.retire_valid),
       .retire_slot_o     (work.retire_slot),
-      .final_valid_i     (work.final_valid && !ctrl.stop),
+      .final_valid_i     (work.final_valid && !stop),
       .final_slot_i      (work.final_slot),
       .final_ready_o     (work.final_ready),
       .out_valid_o       (merged_valid),

@@ -1,24 +1,35 @@
 // Clock gate checks of the top level
 
-module gna_top_checker (
-    input logic clk_i,
-    input logic rst_n,
-    input logic edge_en,
-    input logic edge_inputs,
-    input logic sched_en,
-    input logic sched_inputs,
-    input logic gather_en,
-    input logic gather_inputs,
-    input logic simd_en,
-    input logic simd_inputs,
-    input logic abc_en,
-    input logic abc_inputs,
-    input logic comb_en,
-    input logic comb_inputs,
-    input logic mem_en,
-    input logic mem_inputs,
-    input logic cmd_en,
-    input logic cmd_inputs
+module gna_top_checker
+  import gna_pkg::*;
+#(
+    parameter int unsigned Copies = 1
+) (
+    input logic              clk_i,
+    input logic              rst_n,
+    input logic              pass_start,
+    input logic              stop,
+    input logic              ctrl_pending,
+    input logic              status_req,
+    input logic              desc_req,
+    input logic [Copies-1:0] copy_start,
+    input logic [Copies-1:0] copy_stop,
+    input logic              edge_en,
+    input logic              edge_inputs,
+    input logic              sched_en,
+    input logic              sched_inputs,
+    input logic              gather_en,
+    input logic              gather_inputs,
+    input logic              simd_en,
+    input logic              simd_inputs,
+    input logic              abc_en,
+    input logic              abc_inputs,
+    input logic              comb_en,
+    input logic              comb_inputs,
+    input logic              mem_en,
+    input logic              mem_inputs,
+    input logic              cmd_en,
+    input logic              cmd_inputs
 );
 
   // No input arrives at a unit whose clock is stopped
@@ -54,6 +65,42 @@ module gna_top_checker (
   assert property (@(posedge clk_i) disable iff (rst_n !== 1'b1) !cmd_en |-> !cmd_inputs)
   else $error("gna_top: input to the command unit while its clock is stopped");
 
+  // Every copy of the pass control follows gna_cmd by CtrlLatency cycles. A
+  // copy in a gated unit lags if the gate closes too early, so this also checks
+  // that the gates stay open until the copies have settled.
+  copies_follow_start :
+  assert property (@(posedge clk_i) disable iff (rst_n !== 1'b1) $past(
+      rst_n, CtrlLatency
+  ) === 1'b1 |-> copy_start == {Copies{$past(
+      pass_start, CtrlLatency
+  )}})
+  else $error("gna_top: a unit's copy of the pass start differs from gna_cmd's, delayed");
+
+  copies_follow_stop :
+  assert property (@(posedge clk_i) disable iff (rst_n !== 1'b1) $past(
+      rst_n, CtrlLatency
+  ) === 1'b1 |-> copy_stop == {Copies{$past(
+      stop, CtrlLatency
+  )}})
+  else $error("gna_top: a unit's copy of the stop differs from gna_cmd's, delayed");
+
+  // Read the units' idle reports only once they reflect the start or stop
+  pass_open_until_seen :
+  assert property (@(posedge clk_i) disable iff (rst_n !== 1'b1)
+      pass_start |=> (!pass_start && !status_req)[*CtrlLatency + 1])
+  else $error("gna_top: a pass ended before the units could report on its start");
+
+  stop_held_until_seen :
+  assert property (@(posedge clk_i) disable iff (rst_n !== 1'b1) $rose(
+      stop
+  ) |-> (stop && !status_req) [* CtrlLatency + 2])
+  else $error("gna_top: a job drained before the units could report on its stop");
+
+  // Start a job's reads only once the units have dropped the last stop
+  fetch_after_stop_settled :
+  assert property (@(posedge clk_i) disable iff (rst_n !== 1'b1) desc_req |-> !ctrl_pending)
+  else $error("gna_top: a descriptor or bias read while the units still see a stop");
+
   // Every gate is open in reset
   gates_open_in_reset :
   assert property (@(posedge clk_i) (rst_n === 1'b0)
@@ -64,9 +111,64 @@ endmodule
 
 // Inputs are listed here independently of the enables, as the valid signals of
 // every interface that a unit receives
-bind gna_top gna_top_checker u_top_checker (
+bind gna_top gna_top_checker #(
+    .Copies(22)
+) u_top_checker (
     .clk_i(clk_i),
     .rst_n(rst_n),
+    .pass_start(ctrl.pass_start),
+    .stop(ctrl.stop),
+    .ctrl_pending(ctrl.ctrl_pending),
+    .status_req(status_wr.req_valid),
+    .desc_req(desc_rd.req_valid),
+    .copy_start({
+      u_edge.pass_start,
+      u_sched.pass_start,
+      u_gather.pass_start,
+      u_gather.banks_start,
+      u_gather.stage_start,
+      u_simd.pass_start,
+      u_simd.g_core[0].core_start,
+      u_simd.g_core[1].core_start,
+      u_simd.g_core[2].core_start,
+      u_simd.g_core[3].core_start,
+      u_abc.pass_start,
+      u_comb.pass_start,
+      u_comb.feed_start,
+      u_comb.out_start,
+      u_comb.g_row_group[0].group_start,
+      u_comb.g_row_group[1].group_start,
+      u_comb.g_row_group[2].group_start,
+      u_comb.g_row_group[3].group_start,
+      u_comb.g_row_group[4].group_start,
+      u_comb.g_row_group[5].group_start,
+      u_comb.g_row_group[6].group_start,
+      u_comb.g_row_group[7].group_start
+    }),
+    .copy_stop({
+      u_edge.stop,
+      u_sched.stop,
+      u_gather.stop,
+      u_gather.banks_stop,
+      u_gather.stage_stop,
+      u_simd.stop,
+      u_simd.g_core[0].core_stop,
+      u_simd.g_core[1].core_stop,
+      u_simd.g_core[2].core_stop,
+      u_simd.g_core[3].core_stop,
+      u_abc.stop,
+      u_comb.stop,
+      u_comb.feed_stop,
+      u_comb.out_stop,
+      u_comb.g_row_group[0].group_stop,
+      u_comb.g_row_group[1].group_stop,
+      u_comb.g_row_group[2].group_stop,
+      u_comb.g_row_group[3].group_stop,
+      u_comb.g_row_group[4].group_stop,
+      u_comb.g_row_group[5].group_stop,
+      u_comb.g_row_group[6].group_stop,
+      u_comb.g_row_group[7].group_stop
+    }),
     .edge_en(edge_en),
     .edge_inputs(ctrl.pass_start || edge_rd.rsp_valid || rec.ready && rec.valid),
     .sched_en(sched_en),
