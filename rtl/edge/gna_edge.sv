@@ -39,6 +39,9 @@ module gna_edge
   /* verilator lint_on UNUSEDSIGNAL */
   logic start_q;
   logic clear;
+  logic fetch_clear;
+  logic bitmap_clear;
+  logic record_clear;
   logic halt;
   logic failed_q;
   logic rsp_failed;
@@ -151,22 +154,90 @@ module gna_edge
   logic active_q;
   logic unit_busy;
 
-  // Copy the pass control near its loads
+  // Copy the pass control at the boundary, then once more near the fetch, the
+  // bitmap cache, the record builder and the rest
+  logic unit_start;
+  logic unit_stop;
+  pass_cfg_t unit_cfg;
   logic pass_start;
   logic stop;
   pass_cfg_t pass_cfg;
+  logic fetch_start;
+  logic fetch_stop;
+  logic bitmap_start;
+  logic bitmap_stop;
+  logic record_start;
+  logic record_stop;
+  // Only the start and stop of the block copies are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  pass_cfg_t fetch_cfg;
+  pass_cfg_t bitmap_cfg;
+  pass_cfg_t record_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   gna_ctrl_pipe #(
-      .Stages(CtrlLatency)
+      .Stages(1)
   ) u_ctrl_pipe (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .pass_start_i(ctrl.pass_start),
       .stop_i      (ctrl.stop),
       .cfg_i       (ctrl.cfg),
+      .pass_start_o(unit_start),
+      .stop_o      (unit_stop),
+      .cfg_o       (unit_cfg)
+  );
+
+  gna_ctrl_pipe #(
+      .Stages(CtrlLatency - 1)
+  ) u_ctrl_main (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pass_start_i(unit_start),
+      .stop_i      (unit_stop),
+      .cfg_i       (unit_cfg),
       .pass_start_o(pass_start),
       .stop_o      (stop),
       .cfg_o       (pass_cfg)
+  );
+
+  gna_ctrl_pipe #(
+      .Stages(CtrlLatency - 1)
+  ) u_ctrl_fetch (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pass_start_i(unit_start),
+      .stop_i      (unit_stop),
+      .cfg_i       (unit_cfg),
+      .pass_start_o(fetch_start),
+      .stop_o      (fetch_stop),
+      .cfg_o       (fetch_cfg)
+  );
+
+  gna_ctrl_pipe #(
+      .Stages(CtrlLatency - 1)
+  ) u_ctrl_bitmap (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pass_start_i(unit_start),
+      .stop_i      (unit_stop),
+      .cfg_i       (unit_cfg),
+      .pass_start_o(bitmap_start),
+      .stop_o      (bitmap_stop),
+      .cfg_o       (bitmap_cfg)
+  );
+
+  gna_ctrl_pipe #(
+      .Stages(CtrlLatency - 1)
+  ) u_ctrl_record (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pass_start_i(unit_start),
+      .stop_i      (unit_stop),
+      .cfg_i       (unit_cfg),
+      .pass_start_o(record_start),
+      .stop_o      (record_stop),
+      .cfg_o       (record_cfg)
   );
 
   // Hold the pass configuration locally and start the row-pointer walk one cycle later
@@ -186,6 +257,9 @@ module gna_edge
 
   assign unused_test_mode = ctrl.test_mode;
   assign clear = pass_start || stop;
+  assign fetch_clear = fetch_start || fetch_stop;
+  assign bitmap_clear = bitmap_start || bitmap_stop;
+  assign record_clear = record_start || record_stop;
 
   // Stop issuing after an error until stop or the next pass
   assign rsp_failed = rsp_err_q;
@@ -258,7 +332,7 @@ module gna_edge
   ) u_fetch (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
-      .clear_i              (clear),
+      .clear_i              (fetch_clear),
       .halt_i               (halt),
       .col_idx_addr_i       (cfg.col_idx_addr),
       .edge_weight_addr_i   (cfg.edge_weight_addr),
@@ -309,7 +383,7 @@ module gna_edge
   ) u_bitmap (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
-      .clear_i              (clear),
+      .clear_i              (bitmap_clear),
       .halt_i               (halt),
       .skip_en_i            (cfg.skip_en),
       .lookup_valid_i       (lookup_valid),
@@ -358,7 +432,7 @@ module gna_edge
   ) u_record (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
-      .clear_i              (clear),
+      .clear_i              (record_clear),
       .halt_i               (halt),
       .entry_valid_i        (entry_valid),
       .entry_head_i         (entry_head),

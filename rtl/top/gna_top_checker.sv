@@ -112,7 +112,7 @@ endmodule
 // Inputs are listed here independently of the enables, as the valid signals of
 // every interface that a unit receives
 bind gna_top gna_top_checker #(
-    .Copies(22)
+    .Copies(25)
 ) u_top_checker (
     .clk_i(clk_i),
     .rst_n(rst_n),
@@ -123,6 +123,9 @@ bind gna_top gna_top_checker #(
     .desc_req(desc_rd.req_valid),
     .copy_start({
       u_edge.pass_start,
+      u_edge.fetch_start,
+      u_edge.bitmap_start,
+      u_edge.record_start,
       u_sched.pass_start,
       u_gather.pass_start,
       u_gather.banks_start,
@@ -147,6 +150,9 @@ bind gna_top gna_top_checker #(
     }),
     .copy_stop({
       u_edge.stop,
+      u_edge.fetch_stop,
+      u_edge.bitmap_stop,
+      u_edge.record_stop,
       u_sched.stop,
       u_gather.stop,
       u_gather.banks_stop,
