@@ -29,6 +29,7 @@ module gna_cmd
   // their idle reports are read only once they reflect it
   localparam int unsigned MinPassCycles = 4 + CtrlLatency;
   localparam int unsigned DrainGuardCycles = CtrlLatency + 1;
+  localparam int unsigned RunCountWidth = $clog2(MinPassCycles + 1);
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -72,7 +73,7 @@ module gna_cmd
   pass_cfg_t cfg_q;
   logic stop_q;
   logic fetch_failed_q;
-  logic [2:0] run_count_q;
+  logic [RunCountWidth-1:0] run_count_q;
   logic [CtrlLatency-1:0] ctrl_trail_q;
   logic [6:0] bias_issued_q;
   logic [6:0] bias_received_q;
@@ -305,8 +306,8 @@ module gna_cmd
         end
 
         ST_RUN: begin
-          if (run_count_q != 3'(MinPassCycles)) begin
-            run_count_q <= run_count_q + 3'd1;
+          if (run_count_q != RunCountWidth'(MinPassCycles)) begin
+            run_count_q <= run_count_q + RunCountWidth'(1);
           end else if (all_idle) begin
             if (cfg_q.pass == PASS_TRANSFORM) begin
               cfg_q <= aggregate_cfg;
@@ -320,8 +321,8 @@ module gna_cmd
         end
 
         ST_DRAIN: begin
-          if (run_count_q != 3'(DrainGuardCycles)) begin
-            run_count_q <= run_count_q + 3'd1;
+          if (run_count_q != RunCountWidth'(DrainGuardCycles)) begin
+            run_count_q <= run_count_q + RunCountWidth'(1);
           end else if (all_idle) begin
             state_q <= fetch_failed_q ? ST_FINISH : ST_STATUS_REQ;
           end
