@@ -128,6 +128,13 @@ module gna_mem
   logic aw_grant;
   wr_client_e aw_client;
 
+  // Address halt on error responses
+  logic rd_error_now;
+  logic wr_error_now;
+  logic status_open_q;
+  logic error_halt_q;
+  logic issue_halt;
+
   // Errors
   logic rd_err_valid;
   err_code_e rd_err_code;
@@ -292,6 +299,33 @@ module gna_mem
     arb_beats_m1[ReqBack] = wr_piece_beats_m1[WR_BACK];
   end
 
+  // Halt new addresses from the cycle an error response arrives, ahead of the
+  // command unit's stop, which follows a few cycles later and then holds the
+  // halt. A failed status write is excluded because no stop follows it. Only
+  // the status write is outstanding while its response can arrive, since the
+  // status record is issued after every output write has its response.
+  assign rd_error_now = m_axi_rvalid_i && m_axi_rready_o && m_axi_rresp_i[1];
+  assign wr_error_now = m_axi_bvalid_i && m_axi_bready_o && m_axi_bresp_i[1] && !status_open_q;
+  assign issue_halt = ctrl.stop || error_halt_q || rd_error_now || wr_error_now;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      status_open_q <= 1'b0;
+    end else if (wr_piece_grant[WR_STATUS]) begin
+      status_open_q <= 1'b1;
+    end else if (status_wr.rsp_valid) begin
+      status_open_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || ctrl.stop) begin
+      error_halt_q <= 1'b0;
+    end else if (rd_error_now || wr_error_now) begin
+      error_halt_q <= 1'b1;
+    end
+  end
+
   gna_mem_arb u_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -302,7 +336,7 @@ module gna_mem
       .req_i      (arb_req),
       .ar_open_i  (ar_open),
       .aw_open_i  (aw_reg_open),
-      .stop_i     (ctrl.stop),
+      .stop_i     (issue_halt),
       .beats_m1_i (arb_beats_m1),
       .grant_o    (arb_grant)
   );
