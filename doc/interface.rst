@@ -775,9 +775,15 @@ Errors, abort and drain
 -----------------------
 
 An AXI error response, a column index out of range, a decreasing row pointer or
-a host abort stops the running job at once. From that cycle:
+a host abort stops the running job. After an error response, no new read or
+write address of the job is presented in any cycle after the one in which the
+response is transferred. After an ABORT write, a new address can still be
+presented in the cycle that follows the write's access phase, and none after
+that. A column index out of range or a decreasing row pointer stops the job a
+few cycles after the beat that carries it, and reads issued in that time
+complete and are discarded. Once the job has stopped:
 
-* no new read or write address is issued for the job;
+* no new read or write address is issued for the job, but the status record;
 * read bursts already issued complete, and their data is discarded;
 * write bursts already issued complete;
 * a tile not yet handed to the combination engine is never written, which

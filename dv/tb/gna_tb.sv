@@ -372,16 +372,23 @@ module gna_tb;
     quiet_violations = 0;
     ar_waiting = 1'b0;
     aw_waiting = 1'b0;
+    abort_written_q = 1'b0;
   end
 
+  // An error response stops new addresses from its own cycle, and an ABORT write
+  // from the cycle after its access phase.
+  logic abort_written;
+  logic abort_written_q;
+
+  assign abort_written = psel === 1'b1 && penable === 1'b1 && pready === 1'b1 &&
+      pwrite === 1'b1 && paddr == CtrlOffset && pwdata[1] === 1'b1;
   assign stop_seen = (rvalid === 1'b1 && rready === 1'b1 && rresp[1] === 1'b1) ||
-      (bvalid === 1'b1 && bready === 1'b1 && bresp[1] === 1'b1) ||
-      (psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && pwrite === 1'b1 &&
-       paddr == CtrlOffset && pwdata[1] === 1'b1);
+      (bvalid === 1'b1 && bready === 1'b1 && bresp[1] === 1'b1) || abort_written_q;
 
   always @(posedge clk) begin
     ar_waiting <= arvalid === 1'b1 && arready !== 1'b1;
     aw_waiting <= awvalid === 1'b1 && awready !== 1'b1;
+    abort_written_q <= abort_written;
     if (quiet_armed && !quiet_started && stop_seen) begin
       quiet_started <= 1'b1;
       quiet_from <= cycles;
