@@ -32,7 +32,7 @@ module gna_comb_loader
     output logic      [  ReqBeatsWidth-1:0] req_beats_m1_o,
     output read_tag_t                       req_tag_o,
     input  logic                            rsp_valid_i,
-    // The tag bits between the burst slot and the kind are zero
+    // The tag bits between the burst slot or burst length and the kind are zero
     /* verilator lint_off UNUSEDSIGNAL */
     input  read_tag_t                       rsp_tag_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -74,6 +74,11 @@ module gna_comb_loader
   localparam int unsigned MatrixWidth = IndexWidth + ColBlockWidth + 1;
   localparam int unsigned LandWidth = $clog2(LandBeats + 1);
   localparam int unsigned LengthWidth = $clog2(MaxReqBeats + 1);
+  localparam int unsigned PageBytes = 4096;
+  localparam int unsigned PageBeats = PageBytes / BeatBytes;
+  localparam int unsigned PageBeatsWidth = $clog2(PageBeats + 1);
+  localparam int unsigned PageLineWidth = $clog2(PageBeats);
+  localparam int unsigned LineLow = $clog2(BeatBytes);
 
   load_state_e                                      state_q;
 
@@ -93,6 +98,9 @@ module gna_comb_loader
   vertex_t                                          remain_q;
   logic        [   IndexWidth+1:0]                  ring_used_q;
   logic        [    LandWidth-1:0]                  land_used_q;
+  logic        [  LengthWidth-1:0]                  burst_q;
+  logic        [PageBeatsWidth-1:0]                 page_q;
+  logic        [      SlotWidth:0]                  ids_open_q;
 
   // Bursts in issue order until every beat is in the weight buffer
   logic        [    SlotWidth-1:0]                  slot_head_q;
@@ -103,38 +111,89 @@ module gna_comb_loader
   logic        [      SlotWidth:0]                  advance_q;
   logic        [     PosWidth-1:0]                  frontier_q;
 
-  logic        [              4:0]                  burst;
+  logic        [     IndexWidth:0]                  left_next;
+  logic        [PageBeatsWidth-1:0]                 page_next;
+  logic        [  LengthWidth-1:0]                  burst_next;
+  logic                                             id_free;
   logic                                             weight_room;
   logic                                             issue;
   logic                                             weight_issue;
   logic                                             slot_done;
+  logic                                             param_done;
   logic                                             rsp_weight;
   logic        [  MatrixWidth-1:0]                  matrix_beats;
 
-  // Requests never exceed 16 beats and never cross a column block
-  always_comb begin
-    burst = 5'd16;
-    if ((state_q == LoadScale) || (state_q == LoadBias)) begin
-      if (param_left_q < 7'd16) begin
-        burst = 5'(param_left_q);
-      end
-    end else if (left_q < (IndexWidth + 1)'(16)) begin
-      burst = 5'(left_q);
+  // Count the beats from a line to the end of its 4 KiB page
+  function automatic logic [PageBeatsWidth-1:0] page_beats(logic [PageLineWidth-1:0] line);
+    return PageBeatsWidth'(PageBeats) - PageBeatsWidth'(line);
+  endfunction
+
+  // Cap a burst at 16 beats, at the beats left and at the page end
+  function automatic logic [LengthWidth-1:0] burst_beats(logic [IndexWidth:0] left,
+                                                         logic [PageBeatsWidth-1:0] page);
+    logic [IndexWidth:0] beats;
+    beats = (left < (IndexWidth + 1)'(MaxReqBeats)) ? left : (IndexWidth + 1)'(MaxReqBeats);
+    if ((IndexWidth + 1)'(page) < beats) begin
+      beats = (IndexWidth + 1)'(page);
     end
+    return LengthWidth'(beats);
+  endfunction
+
+  // Find the next burst after an issue, or the first one of a new array. The memory interface
+  // would split a burst crossing a page into two read IDs, so no burst crosses one.
+  always_comb begin
+    page_next = (page_q == PageBeatsWidth'(burst_q)) ? PageBeatsWidth'(PageBeats)
+                                                     : page_q - PageBeatsWidth'(burst_q);
+    if (state_q == LoadWeight) begin
+      left_next = left_q - (IndexWidth + 1)'(burst_q);
+    end else begin
+      left_next = (IndexWidth + 1)'(param_left_q) - (IndexWidth + 1)'(burst_q);
+    end
+    case (state_q)
+      LoadSetup: begin
+        page_next = page_beats(scale_addr_i[LineLow+:PageLineWidth]);
+        left_next = (IndexWidth + 1)'(param_beats_q);
+      end
+      LoadScale, LoadBias: begin
+        if (param_left_q == 7'(burst_q)) begin
+          if ((state_q == LoadScale) && bias_en_i) begin
+            page_next = page_beats(bias_addr_i[LineLow+:PageLineWidth]);
+            left_next = (IndexWidth + 1)'(param_beats_q);
+          end else begin
+            page_next = page_beats(weight_addr_i[LineLow+:PageLineWidth]);
+            left_next = block_beats_q;
+          end
+        end
+      end
+      LoadWeight: begin
+        if (left_q == (IndexWidth + 1)'(burst_q)) begin
+          left_next = block_beats_q;
+          if ((load_block_q + 1'b1) == col_blocks_q) begin
+            page_next = page_beats(weight_addr_i[LineLow+:PageLineWidth]);
+          end
+        end
+      end
+      default: ;
+    endcase
+    burst_next = burst_beats(left_next, page_next);
   end
 
-  // Reserve landing buffer, weight buffer and a burst slot for each request
-  assign weight_room = (land_used_q + LandWidth'(burst) <= LandWidth'(LandBeats))
-                    && (ring_used_q + (IndexWidth + 2)'(burst) <= (IndexWidth + 2)'(RingBeats))
-                    && (slot_count_q != (SlotWidth + 1)'(BurstSlots));
+  // Hold at most 16 read IDs, counting every parameter burst until its last beat and every
+  // weight burst until its beats are in the weight buffer
+  assign id_free = ids_open_q != (SlotWidth + 1)'(BurstSlots);
 
-  assign req_valid_o = !flush_i && ((state_q == LoadScale) || (state_q == LoadBias)
+  // Reserve landing buffer, weight buffer and a read ID for each weight request
+  assign weight_room = (land_used_q + LandWidth'(burst_q) <= LandWidth'(LandBeats))
+                    && (ring_used_q + (IndexWidth + 2)'(burst_q) <= (IndexWidth + 2)'(RingBeats))
+                    && id_free;
+
+  assign req_valid_o = !flush_i && ((((state_q == LoadScale) || (state_q == LoadBias)) && id_free)
                     || ((state_q == LoadWeight) && weight_room));
   assign issue = req_valid_o && req_ready_i;
   assign weight_issue = issue && (state_q == LoadWeight);
 
   always_comb begin
-    req_beats_m1_o = ReqBeatsWidth'(burst - 1'b1);
+    req_beats_m1_o = ReqBeatsWidth'(burst_q - 1'b1);
     req_addr_o     = addr_q;
     req_tag_o      = '0;
     case (state_q)
@@ -146,7 +205,8 @@ module gna_comb_loader
       req_tag_o[IndexWidth+:SlotWidth] = slot_tail_q;
       req_tag_o[IndexWidth-1:0]        = pos_q[IndexWidth-1:0];
     end else begin
-      req_tag_o[ParamIndexWidth-1:0] = param_sent_q[ParamIndexWidth-1:0];
+      req_tag_o[ParamIndexWidth-1:0]             = param_sent_q[ParamIndexWidth-1:0];
+      req_tag_o[ParamIndexWidth+:ReqBeatsWidth] = req_beats_m1_o;
     end
   end
 
@@ -164,6 +224,8 @@ module gna_comb_loader
       param_sent_q    <= '0;
       param_total_q   <= '0;
       addr_q          <= '0;
+      burst_q         <= '0;
+      page_q          <= '0;
       left_q          <= '0;
       tile_vertices_q <= '0;
       load_block_q    <= '0;
@@ -185,14 +247,18 @@ module gna_comb_loader
           param_left_q <= param_beats_q;
           param_sent_q <= '0;
           addr_q       <= scale_addr_i;
+          burst_q      <= burst_next;
+          page_q       <= page_next;
           remain_q     <= count_i;
         end
         LoadScale, LoadBias: begin
           if (issue) begin
-            param_left_q <= param_left_q - 7'(burst);
-            param_sent_q <= param_sent_q + (ParamIndexWidth + 1)'(burst);
-            addr_q       <= addr_q + (addr_t'(burst) << 6);
-            if (param_left_q == 7'(burst)) begin
+            burst_q      <= burst_next;
+            page_q       <= page_next;
+            param_left_q <= param_left_q - 7'(burst_q);
+            param_sent_q <= param_sent_q + (ParamIndexWidth + 1)'(burst_q);
+            addr_q       <= addr_q + (addr_t'(burst_q) << 6);
+            if (param_left_q == 7'(burst_q)) begin
               if ((state_q == LoadScale) && bias_en_i) begin
                 state_q      <= LoadBias;
                 param_left_q <= param_beats_q;
@@ -210,10 +276,12 @@ module gna_comb_loader
         end
         LoadWeight: begin
           if (issue) begin
-            pos_q  <= pos_q + PosWidth'(burst);
-            addr_q <= addr_q + (addr_t'(burst) << 6);
-            left_q <= left_q - (IndexWidth + 1)'(burst);
-            if (left_q == (IndexWidth + 1)'(burst)) begin
+            burst_q <= burst_next;
+            page_q  <= page_next;
+            pos_q   <= pos_q + PosWidth'(burst_q);
+            addr_q  <= addr_q + (addr_t'(burst_q) << 6);
+            left_q  <= left_q - (IndexWidth + 1)'(burst_q);
+            if (left_q == (IndexWidth + 1)'(burst_q)) begin
               left_q       <= block_beats_q;
               load_block_q <= load_block_q + 1'b1;
               if ((load_block_q + 1'b1) == col_blocks_q) begin
@@ -252,6 +320,10 @@ module gna_comb_loader
     end
   end
 
+  // Close a parameter burst on its last beat, which carries the burst length in its tag
+  assign param_done = param_write_o
+                   && (rsp_beat_i == rsp_tag_i[ParamIndexWidth+:ReqBeatsWidth]);
+
   // Retire bursts in issue order once all their beats are written, which moves
   // the frontier of the weight stream past them one cycle later
   assign slot_done = (slot_count_q != '0) && (slot_left_q[slot_head_q] == '0);
@@ -261,6 +333,7 @@ module gna_comb_loader
       slot_head_q  <= '0;
       slot_tail_q  <= '0;
       slot_count_q <= '0;
+      ids_open_q   <= '0;
       advance_q    <= '0;
       frontier_q   <= '0;
     end else begin
@@ -271,6 +344,8 @@ module gna_comb_loader
         slot_head_q <= slot_head_q + 1'b1;
       end
       slot_count_q <= slot_count_q + (SlotWidth + 1)'(weight_issue) - (SlotWidth + 1)'(slot_done);
+      ids_open_q   <= ids_open_q + (SlotWidth + 1)'(issue) - (SlotWidth + 1)'(slot_done)
+                    - (SlotWidth + 1)'(param_done);
       advance_q    <= slot_done ? (SlotWidth + 1)'(slot_length_q[slot_head_q]) : '0;
       frontier_q   <= frontier_q + PosWidth'(advance_q);
     end
@@ -280,8 +355,8 @@ module gna_comb_loader
   always_ff @(posedge clk_i) begin
     for (int s = 0; s < BurstSlots; s++) begin
       if (weight_issue && (slot_tail_q == SlotWidth'(s))) begin
-        slot_length_q[s] <= LengthWidth'(burst);
-        slot_left_q[s]   <= LengthWidth'(burst);
+        slot_length_q[s] <= LengthWidth'(burst_q);
+        slot_left_q[s]   <= LengthWidth'(burst_q);
       end else if (written_i && (written_slot_i == SlotWidth'(s))) begin
         slot_left_q[s] <= slot_left_q[s] - 1'b1;
       end
@@ -296,9 +371,9 @@ module gna_comb_loader
   logic [IndexWidth+1:0] ring_grown;
 
   assign land_kept  = land_used_q - LandWidth'(written_i);
-  assign land_grown = land_used_q + LandWidth'(burst) - LandWidth'(written_i);
+  assign land_grown = land_used_q + LandWidth'(burst_q) - LandWidth'(written_i);
   assign ring_kept  = ring_used_q - (IndexWidth + 2)'(beat_release_i);
-  assign ring_grown = ring_used_q + (IndexWidth + 2)'(burst) - (IndexWidth + 2)'(beat_release_i);
+  assign ring_grown = ring_used_q + (IndexWidth + 2)'(burst_q) - (IndexWidth + 2)'(beat_release_i);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i || start_i) begin

@@ -1,6 +1,9 @@
 // Weight stream checks
 
-module gna_comb_stream_checker #(
+module gna_comb_stream_checker
+  import gna_pkg::addr_t;
+  import gna_pkg::ReqBeatsWidth;
+#(
     parameter int unsigned RingBeats = 2048,
     parameter int unsigned LandBeats = 256,
     parameter int unsigned BurstSlots = 16,
@@ -15,7 +18,12 @@ module gna_comb_stream_checker #(
     input logic                                   flush_i,
     input logic                                   start_i,
     input logic                                   resident_q,
+    input logic                                   issue,
     input logic                                   weight_issue,
+    input logic                                   req_valid_o,
+    input addr_t                                  req_addr_o,
+    input logic [ReqBeatsWidth-1:0]               req_beats_m1_o,
+    input logic [   SlotWidth:0]                  ids_open_q,
     input logic                                   written_i,
     input logic [ SlotWidth-1:0]                  written_slot_i,
     input logic                                   beat_release_i,
@@ -54,6 +62,21 @@ module gna_comb_stream_checker #(
   issue_with_slot :
   assert property (weight_issue |-> slot_count_q < (SlotWidth + 1)'(BurstSlots))
   else $error("gna_comb: weight request issued without a free burst slot");
+
+  // Read IDs held by parameter and weight bursts stay within the burst slots
+  ids_in_range :
+  assert property (ids_open_q <= (SlotWidth + 1)'(BurstSlots) && ids_open_q >= slot_count_q)
+  else $error("gna_comb: %0d read IDs held with %0d weight bursts open", ids_open_q, slot_count_q);
+
+  issue_with_id :
+  assert property (issue |-> ids_open_q < (SlotWidth + 1)'(BurstSlots))
+  else $error("gna_comb: request issued with all %0d read IDs held", BurstSlots);
+
+  // A request stays within its 4 KiB page, so it takes one read ID
+  request_in_page :
+  assert property (req_valid_o |-> {1'b0, req_addr_o[11:6]} + 7'(req_beats_m1_o) < 7'd64)
+  else $error("gna_comb: request at 0x%010h of %0d beats crosses a page", req_addr_o,
+              req_beats_m1_o + 1);
 
   // Every written beat belongs to an open burst that still expects it
   written_open_slot :
