@@ -468,6 +468,7 @@ class CaseBuilder:
         s.add("axi_reorder", axi.get("reorder", 0))
         s.add("axi_stall", *axi.get("stall", [0, 0, 0, 0, 0]))
         s.add("load", "mem_init.hex")
+        self.add_weight_client_ranges()
         ring = rings[0]
         if case.get("drain_check"):
             # Every status record must find no read or write open
@@ -553,6 +554,24 @@ class CaseBuilder:
         with open(os.path.join(self.outdir, "manifest.json"), "w") as out:
             json.dump(manifest, out, indent=1)
         return manifest
+
+    def add_weight_client_ranges(self):
+        """Name the arrays the weight client reads, so that the testbench can count the read
+        IDs it holds. Biases count only in an aggregate-first job, as the command unit reads
+        the biases of a combine-first job. A descriptor with D_IN or D_OUT out of range reads
+        no array."""
+        s = self.script
+        s.comment("arrays read by the weight client")
+        for fields in (job["fields"] for job in self.jobs.values()):
+            d_in, d_out = fields["d_in"], fields["d_out"]
+            if not (16 <= d_in <= 4096 and 16 <= d_out <= 1024):
+                continue
+            arrays = [(fields["weight_addr"], 32 * d_in * gm.column_blocks(d_out)),
+                      (fields["scale_addr"], 4 * d_out)]
+            if not fields["flags"] & 1:
+                arrays.append((fields["bias_addr"], 4 * d_out))
+            for low, size in arrays:
+                s.add("weight_client_range", "%010x" % low, "%010x" % (low + size))
 
     def step_submit(self, step, planned, state):
         s = self.script

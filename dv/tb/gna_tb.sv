@@ -310,6 +310,53 @@ module gna_tb;
     if (arvalid === 1'b1 && arready === 1'b1) beat_address[arid] <= araddr;
   end
 
+  // Read bursts of the weight client, told apart by the arrays they read. The weight client
+  // holds at most WeightClientIds read IDs at once.
+  localparam int unsigned WeightClientIds = 16;
+  logic [AddrWidth-1:0] client_low[$];
+  logic [AddrWidth-1:0] client_high[$];
+  logic [2**AxiIdWidth-1:0] client_busy;
+  int unsigned client_peak;
+  int unsigned client_over;
+
+  initial begin
+    client_busy = '0;
+    client_peak = 0;
+    client_over = 0;
+  end
+
+  function automatic bit client_address(logic [AddrWidth-1:0] address);
+    foreach (client_low[i]) begin
+      if (address >= client_low[i] && address < client_high[i]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The ID map changes in place within the cycle, so the blocking updates are meant.
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    logic [2**AxiIdWidth-1:0] busy;
+    int unsigned held;
+    if (rst_ni !== 1'b1) begin
+      client_busy = '0;
+    end else begin
+      busy = client_busy;
+
+      // Free an ID on its last beat, then claim one for a new weight client burst
+      if (rvalid === 1'b1 && rready === 1'b1 && rlast === 1'b1) busy[rid] = 1'b0;
+      if (arvalid === 1'b1 && arready === 1'b1 && client_address(araddr)) busy[arid] = 1'b1;
+      held = $countones(busy);
+      if (held > client_peak) client_peak = held;
+      if (held > WeightClientIds && held > $countones(client_busy)) begin
+        client_over++;
+        tb_error($sformatf("weight client holds %0d read IDs at cycle %0d, at most %0d allowed",
+                           held, cycles, WeightClientIds));
+      end
+      client_busy = busy;
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
   // First read address handshake within an armed address range
   bit read_armed;
   bit read_hit;
@@ -545,7 +592,7 @@ module gna_tb;
       "axi_stall": format = "ddddd";
       "load", "check": format = "s";
       "inject_rd", "inject_wr", "apb_read": format = "hhh";
-      "apb_write", "count_range": format = "hh";
+      "apb_write", "count_range", "weight_client_range": format = "hh";
       "quiet_arm": format = "hd";
       "drain_arm": format = "hh";
       "status_records": format = "d";
@@ -848,6 +895,15 @@ module gna_tb;
         range_high = AddrWidth'(number[2]);
       end
 
+      "weight_client_range": begin
+        if (number[1] >= number[2]) begin
+          script_error("weight_client_range needs LO < HI");
+          return;
+        end
+        client_low.push_back(AddrWidth'(number[1]));
+        client_high.push_back(AddrWidth'(number[2]));
+      end
+
       "tbcount": begin
         bit range_seen;
         range_seen = range_beats != base_range_beats;
@@ -925,6 +981,9 @@ module gna_tb;
         if (done) break;
       end
       if (!done) tb_error("script ended without 'end'");
+      if (client_low.size() != 0)
+        $display("TB weight client held at most %0d read IDs, %0d over the limit", client_peak,
+                 client_over);
       $display("TB interrupts seen %0d, errors %0d", irq_rises, error_count);
       tb_finish();
     end
