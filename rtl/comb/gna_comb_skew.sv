@@ -65,6 +65,7 @@ module gna_comb_skew
   logic  [  Dim-1:0] early;
   logic  [  Dim-1:0] early_q;
   logic  [  Dim-1:0] staged_q;
+  logic              underrun_q;
   logic  [Banks-1:0] clash;
   beat_t             row0_next_q;
   beat_t [Banks-1:0] bank_rdata;
@@ -280,8 +281,18 @@ module gna_comb_skew
     end
   end
 
+  // Flag a row whose block is read from its bank or taken before it is filled. A fill in the
+  // cycle of the read is not yet in the read data, so readiness is checked at the read.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      underrun_q <= 1'b0;
+    end else begin
+      underrun_q <= |((late | early | take) & ~ready_q);
+    end
+  end
+
   assign busy_o       = busy_q;
   assign row0_ready_o = ready_q[0];
-  assign underrun_o   = |(take & ~ready_q);
+  assign underrun_o   = underrun_q;
 
 endmodule
