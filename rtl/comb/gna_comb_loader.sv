@@ -80,48 +80,48 @@ module gna_comb_loader
   localparam int unsigned PageLineWidth = $clog2(PageBeats);
   localparam int unsigned LineLow = $clog2(BeatBytes);
 
-  load_state_e                                      state_q;
+  load_state_e                                       state_q;
 
-  logic        [ColBlockWidth-1:0]                  col_blocks_q;
-  logic        [     IndexWidth:0]                  block_beats_q;
-  logic        [              6:0]                  param_beats_q;
-  logic                                             resident_q;
-  logic        [              6:0]                  param_left_q;
-  logic        [ParamIndexWidth:0]                  param_sent_q;
-  logic        [              7:0]                  param_recv_q;
-  logic        [              7:0]                  param_total_q;
-  addr_t                                            addr_q;
-  logic        [     IndexWidth:0]                  left_q;
-  logic        [    TileWidth-1:0]                  tile_vertices_q;
-  logic        [ColBlockWidth-1:0]                  load_block_q;
-  logic        [     PosWidth-1:0]                  pos_q;
-  vertex_t                                          remain_q;
-  logic        [   IndexWidth+1:0]                  ring_used_q;
-  logic        [    LandWidth-1:0]                  land_used_q;
-  logic        [  LengthWidth-1:0]                  burst_q;
-  logic        [PageBeatsWidth-1:0]                 page_q;
-  logic        [      SlotWidth:0]                  ids_open_q;
+  logic        [ ColBlockWidth-1:0]                  col_blocks_q;
+  logic        [      IndexWidth:0]                  block_beats_q;
+  logic        [               6:0]                  param_beats_q;
+  logic                                              resident_q;
+  logic        [               6:0]                  param_left_q;
+  logic        [ ParamIndexWidth:0]                  param_sent_q;
+  logic        [               7:0]                  param_recv_q;
+  logic        [               7:0]                  param_total_q;
+  addr_t                                             addr_q;
+  logic        [      IndexWidth:0]                  left_q;
+  logic        [     TileWidth-1:0]                  tile_vertices_q;
+  logic        [ ColBlockWidth-1:0]                  load_block_q;
+  logic        [      PosWidth-1:0]                  pos_q;
+  vertex_t                                           remain_q;
+  logic        [    IndexWidth+1:0]                  ring_used_q;
+  logic        [     LandWidth-1:0]                  land_used_q;
+  logic        [   LengthWidth-1:0]                  burst_q;
+  logic        [PageBeatsWidth-1:0]                  page_q;
+  logic        [       SlotWidth:0]                  ids_open_q;
 
   // Bursts in issue order until every beat is in the weight buffer
-  logic        [    SlotWidth-1:0]                  slot_head_q;
-  logic        [    SlotWidth-1:0]                  slot_tail_q;
-  logic        [      SlotWidth:0]                  slot_count_q;
-  logic        [   BurstSlots-1:0][LengthWidth-1:0] slot_length_q;
-  logic        [   BurstSlots-1:0][LengthWidth-1:0] slot_left_q;
-  logic        [      SlotWidth:0]                  advance_q;
-  logic        [     PosWidth-1:0]                  frontier_q;
+  logic        [     SlotWidth-1:0]                  slot_head_q;
+  logic        [     SlotWidth-1:0]                  slot_tail_q;
+  logic        [       SlotWidth:0]                  slot_count_q;
+  logic        [    BurstSlots-1:0][LengthWidth-1:0] slot_length_q;
+  logic        [    BurstSlots-1:0][LengthWidth-1:0] slot_left_q;
+  logic        [       SlotWidth:0]                  advance_q;
+  logic        [      PosWidth-1:0]                  frontier_q;
 
-  logic        [     IndexWidth:0]                  left_next;
-  logic        [PageBeatsWidth-1:0]                 page_next;
-  logic        [  LengthWidth-1:0]                  burst_next;
-  logic                                             id_free;
-  logic                                             weight_room;
-  logic                                             issue;
-  logic                                             weight_issue;
-  logic                                             slot_done;
-  logic                                             param_done;
-  logic                                             rsp_weight;
-  logic        [  MatrixWidth-1:0]                  matrix_beats;
+  logic        [      IndexWidth:0]                  left_next;
+  logic        [PageBeatsWidth-1:0]                  page_next;
+  logic        [   LengthWidth-1:0]                  burst_next;
+  logic                                              id_free;
+  logic                                              weight_room;
+  logic                                              issue;
+  logic                                              weight_issue;
+  logic                                              slot_done;
+  logic                                              param_done;
+  logic                                              rsp_weight;
+  logic        [   MatrixWidth-1:0]                  matrix_beats;
 
   // Count the beats from a line to the end of its 4 KiB page
   function automatic logic [PageBeatsWidth-1:0] page_beats(logic [PageLineWidth-1:0] line);
@@ -205,7 +205,7 @@ module gna_comb_loader
       req_tag_o[IndexWidth+:SlotWidth] = slot_tail_q;
       req_tag_o[IndexWidth-1:0]        = pos_q[IndexWidth-1:0];
     end else begin
-      req_tag_o[ParamIndexWidth-1:0]             = param_sent_q[ParamIndexWidth-1:0];
+      req_tag_o[ParamIndexWidth-1:0]            = param_sent_q[ParamIndexWidth-1:0];
       req_tag_o[ParamIndexWidth+:ReqBeatsWidth] = req_beats_m1_o;
     end
   end
@@ -321,12 +321,11 @@ module gna_comb_loader
   end
 
   // Close a parameter burst on its last beat, which carries the burst length in its tag
-  assign param_done = param_write_o
-                   && (rsp_beat_i == rsp_tag_i[ParamIndexWidth+:ReqBeatsWidth]);
+  assign param_done = param_write_o && (rsp_beat_i == rsp_tag_i[ParamIndexWidth+:ReqBeatsWidth]);
 
   // Retire bursts in issue order once all their beats are written, which moves
   // the frontier of the weight stream past them one cycle later
-  assign slot_done = (slot_count_q != '0) && (slot_left_q[slot_head_q] == '0);
+  assign slot_done  = (slot_count_q != '0) && (slot_left_q[slot_head_q] == '0);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i || start_i) begin
@@ -346,8 +345,8 @@ module gna_comb_loader
       slot_count_q <= slot_count_q + (SlotWidth + 1)'(weight_issue) - (SlotWidth + 1)'(slot_done);
       ids_open_q   <= ids_open_q + (SlotWidth + 1)'(issue) - (SlotWidth + 1)'(slot_done)
                     - (SlotWidth + 1)'(param_done);
-      advance_q    <= slot_done ? (SlotWidth + 1)'(slot_length_q[slot_head_q]) : '0;
-      frontier_q   <= frontier_q + PosWidth'(advance_q);
+      advance_q <= slot_done ? (SlotWidth + 1)'(slot_length_q[slot_head_q]) : '0;
+      frontier_q <= frontier_q + PosWidth'(advance_q);
     end
   end
 

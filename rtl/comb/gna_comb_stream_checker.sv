@@ -13,27 +13,27 @@ module gna_comb_stream_checker
     localparam int unsigned LandWidth = $clog2(LandBeats + 1),
     localparam int unsigned LengthWidth = 5
 ) (
-    input logic                                   clk_i,
-    input logic                                   rst_ni,
-    input logic                                   flush_i,
-    input logic                                   start_i,
-    input logic                                   resident_q,
-    input logic                                   issue,
-    input logic                                   weight_issue,
-    input logic                                   req_valid_o,
-    input addr_t                                  req_addr_o,
-    input logic [ReqBeatsWidth-1:0]               req_beats_m1_o,
-    input logic [   SlotWidth:0]                  ids_open_q,
-    input logic                                   written_i,
-    input logic [ SlotWidth-1:0]                  written_slot_i,
-    input logic                                   beat_release_i,
-    input logic [IndexWidth+1:0]                  ring_used_q,
-    input logic [ LandWidth-1:0]                  land_used_q,
-    input logic [   SlotWidth:0]                  slot_count_q,
-    input logic [ SlotWidth-1:0]                  slot_head_q,
-    input logic [BurstSlots-1:0][LengthWidth-1:0] slot_left_q,
-    input logic [  PosWidth-1:0]                  pos_q,
-    input logic [  PosWidth-1:0]                  frontier_q
+    input logic                                       clk_i,
+    input logic                                       rst_ni,
+    input logic                                       flush_i,
+    input logic                                       start_i,
+    input logic                                       resident_q,
+    input logic                                       issue,
+    input logic                                       weight_issue,
+    input logic                                       req_valid_o,
+    input addr_t                                      req_addr_o,
+    input logic  [ReqBeatsWidth-1:0]                  req_beats_m1_o,
+    input logic  [      SlotWidth:0]                  ids_open_q,
+    input logic                                       written_i,
+    input logic  [    SlotWidth-1:0]                  written_slot_i,
+    input logic                                       beat_release_i,
+    input logic  [   IndexWidth+1:0]                  ring_used_q,
+    input logic  [    LandWidth-1:0]                  land_used_q,
+    input logic  [      SlotWidth:0]                  slot_count_q,
+    input logic  [    SlotWidth-1:0]                  slot_head_q,
+    input logic  [   BurstSlots-1:0][LengthWidth-1:0] slot_left_q,
+    input logic  [     PosWidth-1:0]                  pos_q,
+    input logic  [     PosWidth-1:0]                  frontier_q
 );
 
   default clocking cb @(posedge clk_i);
@@ -75,8 +75,10 @@ module gna_comb_stream_checker
   // A request stays within its 4 KiB page, so it takes one read ID
   request_in_page :
   assert property (req_valid_o |-> {1'b0, req_addr_o[11:6]} + 7'(req_beats_m1_o) < 7'd64)
-  else $error("gna_comb: request at 0x%010h of %0d beats crosses a page", req_addr_o,
-              req_beats_m1_o + 1);
+  else
+    $error(
+        "gna_comb: request at 0x%010h of %0d beats crosses a page", req_addr_o, req_beats_m1_o + 1
+    );
 
   // Every written beat belongs to an open burst that still expects it
   written_open_slot :
