@@ -263,3 +263,63 @@ covers it.
        streams and the bitmap cache's fill slots.
      - ``make lint``, ``make synth`` and every top-level case
 
+   * - Eight groups of the whole-top synthesis missed 450 MHz on logic alone:
+       the combination scheduler's 40-bit bitmap-base and row-address adds,
+       the bypass bitmap address after the buffer coordinator's bank select,
+       the weight loader's ring count, the finalization's control into its
+       mean multiply, and the pass configuration into the write-back's row
+       FIFO and row address.
+     - medium
+     - The 40-bit adds are split into halves across registers, the bypass
+       registers its operands, the loader picks between two counts added in
+       parallel, the finalization copies its reciprocal per lane group, and the
+       write-back reads its own registered copy of the configuration.
+     - ``make synth SYNTH_TOPS=gna_top``, ``address_carries`` (outputs and
+       bitmaps across 1 MiB boundaries), and the bound checkers of the
+       scheduler and the bypass, which assert each halved sum against the
+       whole add
+   * - Control nets of high fan-out (stop, pass start, pass configuration and
+       the array's flush) left the command unit on one net each and reached
+       tens of thousands of registers.
+     - medium
+     - Every unit but the memory interface takes its pass control from
+       registered copies near its loads, two cycles after the command unit
+       (per core, per gather bank, per group of four array rows and per
+       write-back). The command unit widens its pass and drain guards by that
+       latency and holds the unit clock gates open while the copies follow.
+       The memory interface keeps the stop undelayed.
+     - ``make synth`` and ``make synth SYNTH_TOPS=gna_top``, the top checker's
+       comparison of all copies with the delayed control, and the ``ctrl_*``
+       cases (aborts in the first cycles of a job and each pass, back-to-back
+       and tiny jobs, idle gaps)
+   * - ``make elab`` warned SV-258 on 99 registers, of which it printed 20,
+       and none was traced to its cause.
+     - low
+     - Every warned register is listed and traced to the clock-gate enable it
+       reaches, and the run fails on one that reaches none. The class is
+       harmless because the integrated clock gate latches its enable.
+     - ``make elab-gates`` (in ``make ci``) and ``make gl``
+   * - The block issued up to four new addresses after an AXI error response
+       and one after an ABORT write, against the specification's rule that no
+       new address follows the stop.
+     - high
+     - The memory interface halts new addresses from the cycle an error
+       response arrives until the command unit's stop takes over. The
+       specification now states that an address can still follow an ABORT
+       write by one cycle.
+     - ``ctrl_stop_reads``, ``ctrl_stop_write_error``, ``ctrl_stop_writes``
+   * - The weight client could hold more than its 16 read IDs, because a
+       request that crossed a 4 KiB page was split into two bursts and the
+       scale and bias reads ran outside the count.
+     - low
+     - Bursts stop at the page end, and one count covers weight, scale and
+       bias bursts.
+     - ``review_weight_pages_quota`` and a testbench monitor, on in every
+       case, that fails when over 16 reads of the weight client's arrays are
+       outstanding
+   * - The array feed's underrun flag checked readiness only at the take, so a
+       fill written in the cycle of its RAM read would go unflagged.
+     - low
+     - The flag also checks readiness at each block read.
+     - ``dims_80``, ``review_skew_weight_waits`` and the feed checker's
+       ``prefetch_in_time`` assertion
