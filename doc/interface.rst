@@ -715,8 +715,9 @@ P cannot overflow 32 bits. The bias addition wraps.
 When the weight matrix (32 D_IN bytes per column block) fits in the 128 KiB
 weight buffer, it is read once per job. Otherwise the block reads the column
 blocks again for every tile. It keeps up to 256 weight beats in flight or
-landed, in bursts of 16 beats, and uses at most 16 of the weight client's read
-IDs. A weight beat is freed once the last vertex group of the tile has read it,
+landed, in bursts of up to 16 beats that end at 4 KiB page boundaries, and uses
+at most 16 of the weight client's read IDs, its scale and bias reads included.
+A weight beat is freed once the last vertex group of the tile has read it,
 so the next column block streams in just behind the array. The array reads a
 weight row only once it is in the buffer and otherwise waits, which WEIGHT_WAIT
 counts. With the reset value of RD_QUOTA and a read latency of 100 to 250

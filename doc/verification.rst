@@ -21,6 +21,9 @@ Testbench
   reused while outstanding, no write data before its address, nothing valid in
   reset) and APB, and an interrupt monitor that follows the APB accesses to
   IRQ_STATUS and IRQ_ENABLE and checks irq_o against IRQ_STATUS & IRQ_ENABLE;
+* a read-ID monitor for the weight client: each case names the arrays that the
+  client reads (the weight matrix, the scales and, in an aggregate-first job,
+  the biases), and a run fails when more than 16 reads of them are outstanding;
 * an APB host and a script interpreter, so that each case is a generated
   script of register accesses, waits, resets and memory checks;
 * knobs that write ABORT a set number of cycles after the first read of an
@@ -30,6 +33,11 @@ Testbench
   record follows a job's error or abort, that no read or write is open when a
   status record is issued, and that irq_o rose as often as the model predicts;
 * a cycle watchdog that ends a hung run as a failure.
+
+The top-level checker compares every unit's copy of the pass start and stop
+with the command unit's, two cycles later, so a unit clock gate that closes too
+early fails a case. It also checks that a pass and a drain last until the units
+have seen their start and stop.
 
 Every top-level run starts the design from a random register state. A memory
 check fails on any masked byte that differs and on any beat written outside
