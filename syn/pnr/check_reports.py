@@ -1,0 +1,242 @@
+#!/usr/bin/env python3
+# Layout release check
+
+import argparse
+import json
+import math
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+
+
+class Miss(Exception):
+    pass
+
+
+def read_text(path):
+    if not path.is_file():
+        raise Miss(f"missing {path}")
+    return path.read_text()
+
+
+def read_metrics(path):
+    try:
+        return json.loads(read_text(path))
+    except json.JSONDecodeError as error:
+        raise Miss(f"unparsed {path}: {error}") from error
+
+
+def metric(metrics, name, path):
+    if name not in metrics:
+        raise Miss(f"no {name} in {path}")
+    value = metrics[name]
+    if not isinstance(value, (int, float)) or not math.isfinite(value):
+        raise Miss(f"{name} in {path} is not a number: {value!r}")
+    return value
+
+
+def read_signoff(path):
+    """Slack of each corner and check, and the count of unrouted nets."""
+    slack = {}
+    nets = None
+    for line in read_text(path).splitlines():
+        if not line.strip() or line.startswith("generated-by:"):
+            continue
+        match = re.fullmatch(
+            r"slack (\S+) (setup|hold) worst (\S+) total (\S+)", line)
+        if match:
+            corner, check, worst, total = match.groups()
+            slack[(corner, check)] = (float(worst), float(total))
+            continue
+        match = re.fullmatch(r"nets (\d+) unrouted (\d+)", line)
+        if match:
+            nets = (int(match.group(1)), int(match.group(2)))
+            continue
+        raise Miss(f"unparsed line in {path}: {line}")
+    for corner in CORNERS:
+        for check in CHECKS:
+            if (corner, check) not in slack:
+                raise Miss(f"no {check} slack of corner {corner} in {path}")
+            if not all(math.isfinite(value) for value in slack[(corner, check)]):
+                raise Miss(f"{check} slack of corner {corner} in {path} is not a number")
+    if nets is None:
+        raise Miss(f"no count of unrouted nets in {path}")
+    return slack, nets
+
+
+def count_drc(path):
+    """Violations listed in the detailed router's report."""
+    count = 0
+    for line in read_text(path).splitlines():
+        if line.startswith("violation type:"):
+            count += 1
+        elif line.strip() and not line.startswith(("\t", " ", "generated-by:")):
+            raise Miss(f"unparsed line in {path}: {line}")
+    return count
+
+
+def runtime(log_dir):
+    """Seconds of all steps, from the flow's timing line in each log."""
+    total = 0.0
+    logs = sorted(log_dir.glob("[0-9]_*.log"))
+    if not logs:
+        raise Miss(f"no step logs in {log_dir}")
+    for log in logs:
+        times = re.findall(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec",
+                           log.read_text(errors="replace"), re.MULTILINE)
+        if not times:
+            raise Miss(f"no elapsed time in {log}")
+        for hours, minutes, seconds in times:
+            total += int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds)
+    return total
+
+
+def synth_cells(path):
+    match = re.search(r"^cells (\d+)$", read_text(path), re.MULTILINE)
+    if not match:
+        raise Miss(f"no cell count in {path}")
+    return int(match.group(1))
+
+
+def check_unit(unit, args):
+    """Figures of one unit and the list of its misses."""
+    base = Path(args.work)
+    reports = base / "reports" / args.platform / unit / args.variant
+    logs = base / "logs" / args.platform / unit / args.variant
+    figures = {"unit": unit}
+    misses = []
+
+    def attempt(step):
+        try:
+            step()
+        except Miss as miss:
+            misses.append(str(miss))
+
+    def read_synth():
+        figures["synth_cells"] = synth_cells(Path(args.synth) / unit / "results.txt")
+
+    def read_finish():
+        path = logs / "6_report.json"
+        metrics = read_metrics(path)
+        figures["cells"] = int(metric(metrics, "finish__design__instance__count__stdcell", path))
+        figures["macros"] = int(metric(metrics, "finish__design__instance__count__macros", path))
+        figures["die_area"] = metric(metrics, "finish__design__die__area", path)
+        figures["setup_ws"] = metric(metrics, "finish__timing__setup__ws", path)
+        figures["hold_ws"] = metric(metrics, "finish__timing__hold__ws", path)
+
+    def read_route():
+        path = logs / "5_2_route.json"
+        metrics = read_metrics(path)
+        figures["drc"] = int(metric(metrics, "detailedroute__route__drc_errors", path))
+        listed = count_drc(reports / "5_route_drc.rpt")
+        if listed != figures["drc"]:
+            raise Miss(f"the router counts {figures['drc']} violations, "
+                       f"its report lists {listed}")
+
+    def read_corners():
+        slack, nets = read_signoff(reports / "6_signoff.rpt")
+        figures["slack"] = slack
+        figures["nets"], figures["unrouted"] = nets
+
+    def read_runtime():
+        figures["runtime"] = runtime(logs)
+
+    for step in (read_synth, read_finish, read_route, read_corners, read_runtime):
+        attempt(step)
+
+    # Judge the figures that were read
+    if "slack" in figures:
+        for corner in CORNERS:
+            for check in CHECKS:
+                worst, total = figures["slack"][(corner, check)]
+                if worst < 0 or total < 0:
+                    misses.append(f"{check} at {corner}: worst slack {worst:.2f} ps, "
+                                  f"total negative slack {total:.2f} ps")
+        if "setup_ws" in figures:
+            for check in CHECKS:
+                worst = min(figures["slack"][(corner, check)][0] for corner in CORNERS)
+                overall = figures[f"{check}_ws"]
+                if abs(worst - overall) > args.tolerance:
+                    misses.append(f"{check} worst slack of the corners ({worst:.2f} ps) "
+                                  f"differs from the flow's metric ({overall:.2f} ps)")
+    if figures.get("drc", 0) > 0:
+        misses.append(f"{figures['drc']} detailed-routing DRC violations")
+    if figures.get("unrouted", 0) > 0:
+        misses.append(f"{figures['unrouted']} of {figures['nets']} nets unrouted")
+    if figures.get("nets") == 0:
+        misses.append("no signal nets counted")
+    return figures, misses
+
+
+def cell(figures, key, form):
+    return form.format(figures[key]) if key in figures else "-"
+
+
+def slack_cell(figures, corner, check, part):
+    if "slack" not in figures:
+        return "-"
+    return f"{figures['slack'][(corner, check)][part]:.1f}"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Layout release check")
+    parser.add_argument("--work", required=True, help="the flow's WORK_HOME")
+    parser.add_argument("--synth", required=True, help="folder of the synthesis results")
+    parser.add_argument("--platform", default="asap7")
+    parser.add_argument("--variant", default="base")
+    parser.add_argument("--tolerance", type=float, default=0.5,
+                        help="ps between the corner figures and the flow's metric")
+    parser.add_argument("units", nargs="+")
+    args = parser.parse_args()
+
+    columns = ("unit", "synth cells", "cells", "macros", "die um2",
+               "setup WC worst", "setup WC tns", "setup BC worst",
+               "hold BC worst", "hold BC tns", "hold WC worst",
+               "drc", "unrouted", "runtime s")
+    rows = []
+    failed = []
+    for unit in args.units:
+        print(f"pnr: checking {unit}", flush=True)
+        figures, misses = check_unit(unit, args)
+        rows.append((
+            unit,
+            cell(figures, "synth_cells", "{:d}"),
+            cell(figures, "cells", "{:d}"),
+            cell(figures, "macros", "{:d}"),
+            cell(figures, "die_area", "{:.0f}"),
+            slack_cell(figures, "WC", "setup", 0),
+            slack_cell(figures, "WC", "setup", 1),
+            slack_cell(figures, "BC", "setup", 0),
+            slack_cell(figures, "BC", "hold", 0),
+            slack_cell(figures, "BC", "hold", 1),
+            slack_cell(figures, "WC", "hold", 0),
+            cell(figures, "drc", "{:d}"),
+            cell(figures, "unrouted", "{:d}"),
+            cell(figures, "runtime", "{:.0f}"),
+        ))
+        for miss in misses:
+            print(f"pnr: {unit} misses: {miss}")
+        if misses:
+            failed.append(unit)
+        else:
+            print(f"pnr: {unit} meets every criterion")
+
+    # Print the table, slacks in ps
+    widths = [max(len(column), *(len(row[i]) for row in rows))
+              for i, column in enumerate(columns)]
+    print("  ".join(column.rjust(width) for column, width in zip(columns, widths)))
+    for row in rows:
+        print("  ".join(value.rjust(width) for value, width in zip(row, widths)))
+
+    if failed:
+        print(f"pnr: failed: {' '.join(failed)}")
+        return 1
+    print(f"pnr: all {len(rows)} units pass")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,52 @@
+# Layout of one unit in the stock flow on ASAP7
+#
+# PNR_UNIT names the module and PNR_NETLIST its synthesized netlist. Both come
+# from the make call of make pnr.
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+export VERILOG_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(PNR_SDC)
+PNR_SCRIPTS = $(patsubst %/,%,$(dir $(DESIGN_CONFIG)))
+
+# Both corners, with the macros in each
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Macros that the netlist places
+PNR_MACROS := $(sort $(shell grep -ohE '\<fake(ram7|regfile)_[0-9]+x[0-9]+\>' $(PNR_NETLIST)))
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Core utilization in percent and placement density of each unit
+utilization_gna_cmd = 50
+utilization_gna_abc = 50
+utilization_gna_mem = 45
+utilization_gna_sched = 45
+utilization_gna_edge = 45
+utilization_gna_gather = 45
+density_gna_cmd = 0.60
+density_gna_abc = 0.60
+density_gna_mem = 0.60
+density_gna_sched = 0.60
+density_gna_edge = 0.60
+density_gna_gather = 0.60
+
+export CORE_UTILIZATION = $(or $(utilization_$(PNR_UNIT)),40)
+export PLACE_DENSITY = $(or $(density_$(PNR_UNIT)),0.60)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+
+# Pins on every track, since the units have thousands of ports
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Hold repair after the clock tree and after global routing, and the figures
+# of both corners at the end
+export POST_CTS_TCL = $(PNR_SCRIPTS)/hold_repair.tcl
+export POST_GLOBAL_ROUTE_TCL = $(PNR_SCRIPTS)/hold_repair.tcl
+export POST_FINAL_REPORT_TCL = $(PNR_SCRIPTS)/signoff_report.tcl
