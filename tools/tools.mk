@@ -81,3 +81,39 @@ GL_CELL_MODELS = $(addprefix $(GL_PLATFORM)/verilog/stdcell/asap7sc7p5t_, \
   AO_RVT_TT_201020.v OA_RVT_TT_201020.v)
 GL_SIM_CMD = $(SIM_TOOL) sim -nospecify --timescale 1ns/1ps -f $(abspath $(BUILD)/gl/tb.f) \
   --top gna_tb --cache $(abspath $(BUILD)/gl/sim-cache)
+
+# Layout of each unit of PNR_UNITS: synthesis as for make synth, then the
+# stock flow of FLOW_HOME on the layout tool, from the synthesized netlist and
+# the constraints as they are. PNR_SYNTH=0 lays out the netlists already in
+# SYNTH_DIR. The check reads the flow's reports and prints the table.
+PNR_EXE ?= $(shell command -v $(PNR_TOOL))
+PNR_DIR ?= $(BUILD)/layout
+PNR_CONFIG ?= syn/pnr/config.mk
+PNR_SDC ?= syn/gna_top.sdc
+PNR_CORES ?= 4
+PNR_SYNTH ?= 1
+pnr_results = $(abspath $(PNR_DIR))/results/asap7/$(1)/base
+pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+  WORK_HOME=$(abspath $(PNR_DIR)) PNR_UNIT=$(1) PNR_NETLIST=$(abspath $(SYNTH_DIR))/$(1)/$(1).v \
+  PNR_SDC=$(abspath $(PNR_SDC)) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+  -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc finish
+PNR_CMD = test -x "$(PNR_EXE)" || { echo "pnr: $(PNR_TOOL) not found"; exit 1; }; \
+  test -f $(FLOW_HOME)/Makefile || { echo "pnr: no flow in FLOW_HOME=$(FLOW_HOME)"; exit 1; }; \
+  for unit in $(PNR_UNITS); do \
+    mkdir -p $(SYNTH_DIR)/$$unit; \
+    if [ "$(PNR_SYNTH)" = 1 ]; then \
+      echo "pnr: synthesis of $$unit, log in $(SYNTH_DIR)/$$unit/synth.log"; \
+      $(call synth_run,$$unit) > $(SYNTH_DIR)/$$unit/synth.log 2>&1 || \
+        { tail -n 20 $(SYNTH_DIR)/$$unit/synth.log; echo "pnr: synthesis of $$unit failed"; continue; }; \
+      grep -E 'FLOW-04[024]' $(SYNTH_DIR)/$$unit/synth.log; \
+    fi; \
+    results=$(call pnr_results,$$unit); \
+    rm -rf $$results $(abspath $(PNR_DIR))/logs/asap7/$$unit/base $(abspath $(PNR_DIR))/reports/asap7/$$unit/base \
+      $(abspath $(PNR_DIR))/objects/asap7/$$unit/base; \
+    mkdir -p $$results; \
+    cp $(SYNTH_DIR)/$$unit/$$unit.v $$results/1_2_yosys.v && cp $(PNR_SDC) $$results/1_2_yosys.sdc || continue; \
+    echo "pnr: layout of $$unit, log in $(PNR_DIR)/$$unit.log"; \
+    $(call pnr_flow,$$unit) > $(PNR_DIR)/$$unit.log 2>&1 || \
+      { tail -n 20 $(PNR_DIR)/$$unit.log; echo "pnr: layout of $$unit stopped"; }; \
+  done; \
+  $(PYTHON) syn/pnr/check_reports.py --work $(PNR_DIR) --synth $(SYNTH_DIR) $(PNR_UNITS)
