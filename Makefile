@@ -12,7 +12,7 @@ RTL_F := rtl/gna.f
 CHECK_F := rtl/gna_checkers.f
 TB_F := dv/tb/tb.f
 
-.PHONY: ci lint elab elab-gates test test-all unit formal synth gl clean
+.PHONY: ci lint elab elab-gates test test-all unit formal synth pnr gl clean
 
 ci: lint elab-gates formal coverage mutants test
 
@@ -98,6 +98,16 @@ formal:
 # Full-size synthesis and timing, see tools/README.rst
 synth: | $(BUILD)
 	@$(SYNTH_CMD)
+
+# Synthesis, placement and routing of each unit, and the release check of
+# every layout, see tools/README.rst. Each unit is synthesized whole, so the
+# units of a layout may also be modules within a unit.
+PNR_UNITS ?= gna_cmd gna_abc gna_mem gna_sched gna_edge gna_gather
+
+pnr: SYNTH_UNITS = $(PNR_UNITS)
+pnr: | $(BUILD)
+	@mkdir -p $(PNR_DIR)
+	@$(PNR_CMD)
 
 # One top-level case on the synthesized netlist of gna_top, from X, with the
 # check that the control outputs are known after reset, see dv/gl/README.rst
