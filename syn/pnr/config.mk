@@ -25,15 +25,29 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # Core utilization in percent and placement density of each unit
 utilization_gna_cmd = 50
-utilization_gna_abc = 50
+utilization_gna_abc = 70
 utilization_gna_mem = 45
-utilization_gna_sched = 45
+utilization_gna_sched = 35
 utilization_gna_edge = 45
-utilization_gna_gather = 45
+utilization_gna_gather = 70
+utilization_gna_simd_core = 45
+utilization_gna_simd_merge = 45
+utilization_gna_simd_bias = 45
+utilization_gna_simd_requant = 40
+utilization_gna_comb_out = 45
+utilization_gna_comb_wbuf = 50
+utilization_gna_comb_param = 45
+utilization_gna_comb_lane = 40
+utilization_gna_comb_loader = 30
+utilization_gna_comb_sched = 30
+utilization_gna_comb_bypass = 30
+utilization_gna_comb_deskew = 40
+utilization_gna_comb_fetch = 20
+utilization_gna_comb_pe = 20
 density_gna_cmd = 0.60
 density_gna_abc = 0.60
 density_gna_mem = 0.60
-density_gna_sched = 0.60
+density_gna_sched = 0.50
 density_gna_edge = 0.60
 density_gna_gather = 0.60
 
@@ -46,7 +60,9 @@ export CORE_MARGIN = 2
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Hold repair after the clock tree and after global routing, and the figures
-# of both corners at the end
+# of both corners at the end. Repairs aim 10 ps past zero hold slack, since
+# detailed routing moves hold by a few ps and no repair follows it.
+export HOLD_SLACK_MARGIN = 10
 export POST_CTS_TCL = $(PNR_SCRIPTS)/hold_repair.tcl
 export POST_GLOBAL_ROUTE_TCL = $(PNR_SCRIPTS)/hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_SCRIPTS)/signoff_report.tcl

@@ -1,9 +1,12 @@
 # Hold repair with room for more buffers
 
 # Pad every short path at the fast corner. The 50 ps uncertainty of the
-# constraints also counts for hold, so nearly every register with a feedback
-# mux needs two or three buffers, more than the default budget of 20 percent.
-set hold_args [list -hold -hold_margin 0 -max_buffer_percent 60 -verbose]
+# constraints also counts for hold, and inputs may change 40 ps after the clock
+# edge at the port, before the edge reaches the registers through the tree.
+# Registers with a feedback mux and registers behind inputs therefore need
+# far more buffers than the default budget of 20 percent of the cells.
+set hold_args [list -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 60 \
+  -warn_on_max_buffer_count -verbose]
 
 if {[grt::have_routes]} {
   # Route the new buffers incrementally
