@@ -92,10 +92,15 @@ PNR_CONFIG ?= syn/pnr/config.mk
 PNR_SDC ?= syn/gna_top.sdc
 PNR_CORES ?= 4
 PNR_SYNTH ?= 1
+# Keep the clock tree's skew within 30 ps. Unlimited, the layout tool skews the
+# tree on purpose for setup, by 175 to 330 ps in the units with macros, and
+# hold repair then pads nearly every short path and input by that much.
+PNR_CTS_ARGS ?= -max_skew 30
 pnr_results = $(abspath $(PNR_DIR))/results/asap7/$(1)/base
 pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
   WORK_HOME=$(abspath $(PNR_DIR)) PNR_UNIT=$(1) PNR_NETLIST=$(abspath $(SYNTH_DIR))/$(1)/$(1).v \
   PNR_SDC=$(abspath $(PNR_SDC)) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+  "CTS_ARGS=$(PNR_CTS_ARGS)" \
   -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc finish
 PNR_CMD = test -x "$(PNR_EXE)" || { echo "pnr: $(PNR_TOOL) not found"; exit 1; }; \
   test -f $(FLOW_HOME)/Makefile || { echo "pnr: no flow in FLOW_HOME=$(FLOW_HOME)"; exit 1; }; \
