@@ -20,14 +20,16 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 PNR_MACROS := $(sort $(shell grep -ohE '\<fake(ram7|regfile)_[0-9]+x[0-9]+\>' $(PNR_NETLIST)))
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+# Keep cells 5 um off the macros. With 2 um the detailed router leaves
+# hundreds of spacing violations at the regfile macros' pins on M4.
+export MACRO_PLACE_HALO = 5 5
 export GDS_ALLOW_EMPTY = fake.*
 
 # Core utilization in percent and placement density of each unit
 utilization_gna_cmd = 50
 utilization_gna_abc = 70
 utilization_gna_mem = 45
-utilization_gna_sched = 35
+utilization_gna_sched = 45
 utilization_gna_edge = 45
 utilization_gna_gather = 70
 utilization_gna_simd_core = 45
@@ -47,7 +49,7 @@ utilization_gna_comb_pe = 20
 density_gna_cmd = 0.60
 density_gna_abc = 0.60
 density_gna_mem = 0.60
-density_gna_sched = 0.50
+density_gna_sched = 0.60
 density_gna_edge = 0.60
 density_gna_gather = 0.60
 
