@@ -28,7 +28,7 @@ export GDS_ALLOW_EMPTY = fake.*
 # Core utilization in percent and placement density of each unit
 utilization_gna_cmd = 50
 utilization_gna_abc = 70
-utilization_gna_mem = 45
+utilization_gna_mem = 30
 utilization_gna_sched = 45
 utilization_gna_edge = 45
 utilization_gna_gather = 70
