@@ -27,7 +27,7 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # Core utilization in percent and placement density of each unit
 utilization_gna_cmd = 50
-utilization_gna_abc = 70
+utilization_gna_abc = 60
 utilization_gna_mem = 30
 utilization_gna_sched = 45
 utilization_gna_edge = 45
