@@ -2,7 +2,7 @@
 
 # Read the settings of the command line
 array set opt {
-  units {} blackboxes {} dont_use {} defines {} lefs {}
+  units {} blackboxes {} dont_use {} defines {} lefs {} stages {}
   threads 1 paths 1000 endpoints 200000 memory_limit 4096 slew_limit 320
 }
 set known [concat top files sdc out libs [array names opt]]
@@ -103,10 +103,16 @@ if {[lsearch -exact $opt(units) $opt(top)] < 0} {
 set_design_rules -same_polarity
 set_memory_limit $opt(memory_limit)
 
-# Read the constraints and build
+# Read the constraints
 read_sdc $opt(sdc)
+
+# Build, and keep the inner stages for the equivalence check if asked
 puts "synth: building $opt(top)"
-synthesize
+if {$opt(stages) ne ""} {
+  synthesize -stages $opt(stages)
+} else {
+  synthesize
+}
 
 # Write the netlist and reports
 set out $opt(out)

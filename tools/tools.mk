@@ -51,10 +51,14 @@ SYNTH_LEFS = $(SYNTH_PLATFORM)/lef/asap7_tech_1x_201209.lef \
   $(SYNTH_PLATFORM)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
   $(sort $(wildcard $(SYNTH_PLATFORM)/lef/fakeram7_*.lef $(SYNTH_PLATFORM)/lef/fakeregfile_*.lef))
 SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF*
+# With yes, each top also keeps the inner stages of synthesis in stages/,
+# which guide the equivalence checker and leave the netlist as it is
+SYNTH_STAGES ?= no
 synth_run = $(SYNTH_TOOL) tools/synth.tcl top=$(1) files=$(SYNTH_FILES) sdc=$(SYNTH_SDC) \
   out=$(SYNTH_DIR)/$(1) threads=$(SYNTH_THREADS) defines=GNA_ASAP7 "units=$(SYNTH_UNITS)" \
   "blackboxes=$(SYNTH_BLACKBOXES)" memory_limit=$(SYNTH_MEMORY_LIMIT) \
-  "libs=$(SYNTH_SLOW_LIBS) $(SYNTH_MACRO_LIBS)" "lefs=$(SYNTH_LEFS)" "dont_use=$(SYNTH_DONT_USE)"
+  "libs=$(SYNTH_SLOW_LIBS) $(SYNTH_MACRO_LIBS)" "lefs=$(SYNTH_LEFS)" "dont_use=$(SYNTH_DONT_USE)" \
+  $(if $(filter yes,$(SYNTH_STAGES)),stages=$(SYNTH_DIR)/$(1)/stages)
 SYNTH_CMD = built=; failed=; \
   for top in $(SYNTH_TOPS); do \
     mkdir -p $(SYNTH_DIR)/$$top && echo "synth: $$top, log in $(SYNTH_DIR)/$$top/synth.log"; \
