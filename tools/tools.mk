@@ -71,8 +71,17 @@ SYNTH_CMD = built=; failed=; \
   if [ -n "$$built" ]; then tclsh tools/synth_summary.tcl $(SYNTH_DIR) $$built; fi; \
   if [ -n "$$failed" ]; then echo "synth: failed:$$failed"; exit 1; fi
 
-# Routed-netlist equivalence
-EQ_CMD = $(EQ_TOOL) --config
+# Equivalence of synthesized and routed netlists with the RTL, read with the
+# RAM macros and clock gates of ASAP7, the macros as black boxes. Each proof
+# runs with EQ_THREADS threads and within EQ_WALL seconds.
+EQ_CLOCKS ?= clk_i
+EQ_THREADS ?= 2
+EQ_WALL ?= 3600
+# $(call eq_run,WORK,UNITS,KIND=NETLIST ..,STAGES), with {unit} in the paths
+eq_run = $(PYTHON) tools/eqcheck.py --out $(1) --units $(2) $(addprefix --netlist ,$(3)) --stages $(4) \
+  --files $(SYNTH_FILES) --define GNA_ASAP7 --libs $(SYNTH_SLOW_LIBS) --macro-libs $(SYNTH_MACRO_LIBS) \
+  $(addprefix --clock ,$(EQ_CLOCKS)) --threads $(EQ_THREADS) --wall $(EQ_WALL) \
+  --checker $(EQ_TOOL) --synthesis $(SYNTH_TOOL)
 
 # Simulation command that takes a file list as its last word
 SIM_CMD_FILELIST = $(SIM_TOOL) sim --top gna_tb --cache $(abspath $(BUILD)/sim-cache) $(SIM_RANDOM_STATE) -f
