@@ -91,7 +91,14 @@ def stage_inputs(reference, netlist, stages, folder):
     shutil.copyfile(netlist, os.path.join(inputs, "net.v"))
 
     # Link the stages as files, since the checker refuses paths through a symbolic link
-    shutil.copytree(os.path.realpath(stages), os.path.join(inputs, "stages"), copy_function=os.link)
+    shutil.copytree(os.path.realpath(stages), os.path.join(inputs, "stages"), copy_function=link_or_copy)
+
+
+def link_or_copy(source, target):
+    try:
+        os.link(source, target)
+    except OSError:
+        shutil.copy2(source, target)
 
 
 def write_job(args, unit, folder):
