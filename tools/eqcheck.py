@@ -37,6 +37,7 @@ def parse_args():
     parser.add_argument("--stages", required=True, help="stages of synthesis, {unit} stands for the unit")
     parser.add_argument("--clock", action="append", required=True)
     parser.add_argument("--wall", type=int, default=3600, help="wall-clock budget of one proof in s")
+    parser.add_argument("--memory", type=int, default=8, help="memory budget of one proof in GB")
     parser.add_argument("--threads", type=int, default=2)
     parser.add_argument("--checker", default="eqcheck")
     parser.add_argument("--synthesis", default="gatesyn")
@@ -117,6 +118,7 @@ def write_job(args, unit, folder):
         "report_json: 'report.json'",
         "log_file: 'eq.log'",
         f"budget_wall_s: {args.wall}",
+        f"budget_rss_gb: {args.memory}",
         f"threads: {args.threads}",
     ]
     if len(args.clock) > 1:

@@ -73,14 +73,15 @@ SYNTH_CMD = built=; failed=; \
 
 # Equivalence of synthesized and routed netlists with the RTL, read with the
 # RAM macros and clock gates of ASAP7, the macros as black boxes. Each proof
-# runs with EQ_THREADS threads and within EQ_WALL seconds.
+# runs with EQ_THREADS threads, within EQ_WALL seconds and EQ_MEMORY GB.
 EQ_CLOCKS ?= clk_i
 EQ_THREADS ?= 2
 EQ_WALL ?= 3600
+EQ_MEMORY ?= 8
 # $(call eq_run,WORK,UNITS,KIND=NETLIST ..,STAGES), with {unit} in the paths
 eq_run = $(PYTHON) tools/eqcheck.py --out $(1) --units $(2) $(addprefix --netlist ,$(3)) --stages $(4) \
   --files $(SYNTH_FILES) --define GNA_ASAP7 --libs $(SYNTH_SLOW_LIBS) --macro-libs $(SYNTH_MACRO_LIBS) \
-  $(addprefix --clock ,$(EQ_CLOCKS)) --threads $(EQ_THREADS) --wall $(EQ_WALL) \
+  $(addprefix --clock ,$(EQ_CLOCKS)) --threads $(EQ_THREADS) --wall $(EQ_WALL) --memory $(EQ_MEMORY) \
   --checker $(EQ_TOOL) --synthesis $(SYNTH_TOOL)
 
 # Simulation command that takes a file list as its last word
