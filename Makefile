@@ -141,9 +141,10 @@ gl: | $(BUILD)
 	  { echo "gl: known-output check failed"; exit 1; }
 
 # Equivalence of each unit's synthesized and routed netlists with the RTL,
-# guided by the stages of a synthesis of the unit, see tools/README.rst
+# guided by the stages of a synthesis of the unit, see tools/README.rst. Each
+# unit is synthesized whole, as for the layout.
 EQ_DIR := $(BUILD)/eq
-EQ_UNITS ?= gna_cmd gna_mem gna_abc gna_sched gna_edge gna_gather
+EQ_UNITS ?= $(or $(PNR_UNITS),gna_cmd gna_mem gna_abc gna_sched gna_edge gna_gather)
 EQ_LAYOUT_DIR ?= $(BUILD)/layout/results/asap7
 EQ_NETLISTS ?= synthesized=$(SYNTH_DIR)/{unit}/{unit}.v \
   routed=$(EQ_LAYOUT_DIR)/{unit}/base/6_final.v
@@ -153,7 +154,7 @@ EQ_SOURCES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv) tools/synth.tcl $(SYNTH_S
 
 $(EQ_DIR)/synth/%/stages/hints.lec: $(EQ_SOURCES)
 	rm -rf $(EQ_DIR)/synth/$*/stages
-	$(MAKE) --no-print-directory synth SYNTH_TOPS=$* SYNTH_DIR=$(EQ_DIR)/synth SYNTH_STAGES=yes
+	$(MAKE) --no-print-directory synth SYNTH_TOPS=$* SYNTH_UNITS=$* SYNTH_DIR=$(EQ_DIR)/synth SYNTH_STAGES=yes
 
 eqcheck: $(foreach unit,$(EQ_UNITS),$(EQ_DIR)/synth/$(unit)/stages/hints.lec)
 	$(call eq_run,$(EQ_DIR),$(EQ_UNITS),$(EQ_NETLISTS),$(EQ_DIR)/synth/{unit}/stages)
