@@ -76,7 +76,7 @@ The test command is `make ci`, which runs:
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the design with its checkers; waivers in `rtl/lint/waivers.vlt`, each with its reason |
-| `make elab` | Synthesis read of `gna_top`, refusing latches, combinational loops and undriven or multiply driven nets |
+| `make elab-gates` | Synthesis read of `gna_top` (`make elab`), refusing latches, combinational loops and undriven or multiply driven nets, then a trace of each register that its clock-gate warning names to the gate enables it reaches, failing on one that reaches none (see `tools/README.rst`) |
 | `make formal` | SymbiYosys proofs at small sizes (buffer coordinator, split slot table, read ID pool) |
 | `make coverage` | Every top-level case in a Verilator build with line and branch coverage, each from a random initial state, failing below 90%; exclusions in `dv/coverage/exclusions.txt`, each with its reason |
 | `make mutants` | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each against its catching test |
@@ -85,8 +85,11 @@ The test command is `make ci`, which runs:
 Further targets: `make test-all` runs every top-level case but the whole
 dataset graphs, `make datasets` runs those, `make gl` runs one case on the
 synthesized netlist of the top (see `dv/gl/README.rst`), `make perf` runs the
-cases that measure the performance targets, and `make synth` synthesizes and
-times the design (unit by unit, or the whole top with `SYNTH_TOPS=gna_top`).
+cases that measure the performance targets, `make synth` synthesizes and
+times the design (unit by unit, or the whole top with `SYNTH_TOPS=gna_top`),
+`make pnr` lays out each unit and checks every layout against the sign-off
+criteria, and `make eqcheck` proves each unit's synthesized and routed netlists
+equal to the RTL. The last two run outside `make ci`.
 You need Python 3 with NumPy and SciPy, Verilator, slang, SymbiYosys with eqy
 and the tools listed in `tools/README.rst`. See
 [doc/verification.rst](doc/verification.rst) for the test plan.
@@ -149,27 +152,34 @@ and compute before (1,773,947 combination cycles aggregate first), is bound by
 aggregation. Cora's layer (d_in = 1,440, d_out = 128) is bound by combination,
 and the aggregation engine waits for free buffer banks.
 
-`make synth` synthesizes each unit alone at the slow corner (see
-`tools/README.rst`). Moving every array over 4,096 bits into macros changed the
-units as follows. The estimate is the synthesis tool's estimate of the layout,
-with buffer trees. The worst slack is of the netlist as it stands, without the
-buffers that layout adds to nets of high fan-out.
+### Synthesis
 
-| Unit | Cells before | Cells after | Registers before | Registers after | Cell area before (um2) | Cell area after (um2) | Macros before | Macros after | Estimate slack (ps) | Worst slack, unrepaired (ps) |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| gna_simd | 1,649,429 | 620,239 | 352,538 | 98,754 | 240,826 | 87,953 | 80 | 440 | +11 | -1,782 |
-| gna_comb | 826,143 | 653,068 | 184,622 | 133,168 | 122,114 | 96,635 | 96 | 155 | +2 | -226 |
-| gna_gather | 327,140 | 90,770 | 88,783 | 20,616 | 48,656 | 12,767 | 64 | 112 | +4 | -1,067 |
-| gna_edge | 55,637 | 55,461 | 14,320 | 14,460 | 8,133 | 8,189 | 68 | 68 | +137 | +147 |
-| gna_sched | 41,047 | 41,047 | 9,730 | 9,730 | 5,880 | 5,880 | 4 | 4 | +2 | +77 |
-| gna_mem | 26,257 | 26,501 | 6,746 | 6,785 | 3,671 | 3,693 | 28 | 28 | +8 | -168 |
-| gna_abc | 20,661 | 20,661 | 4,769 | 4,769 | 3,151 | 3,151 | 32 | 32 | +92 | +22 |
-| gna_cmd | 12,271 | 12,546 | 3,196 | 3,229 | 1,733 | 1,758 | 0 | 0 | +3 | +71 |
+`make synth` synthesizes each unit alone at the ASAP7 slow corner against
+`syn/gna_top.sdc` (see `tools/README.rst`), and `make synth
+SYNTH_TOPS=gna_top` synthesizes the whole top with each unit kept apart. The
+estimate is the synthesis tool's estimate of the layout, with buffer trees. The
+unrepaired worst slack is of the netlist as it stands, without the buffers that
+layout adds to nets of high fan-out. Every unit and the whole top meet the
+2,222 ps clock in the estimate.
 
-The figures before are of the design with its accumulators, gather staging and
-FIFOs in flip-flops, synthesized with the register-array limit raised to 32,768
-bits; synthesis now runs with the limit at 4,096 bits. The macro area of the
-three changed units went from 161,409 to 204,101 um2.
+| Top | Cells | Registers | Cell area (um2) | Macros | Macro area (um2) | Estimate slack (ps) | Worst slack, unrepaired (ps) | Failing endpoints, unrepaired |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| gna_cmd | 12,608 | 3,231 | 1,760 | 0 | 0 | +1 | +62 | 0 |
+| gna_mem | 26,531 | 6,787 | 3,693 | 28 | 2,601 | +43 | -55 | 419 |
+| gna_edge | 56,839 | 15,052 | 8,423 | 68 | 9,460 | +221 | -88 | 24 |
+| gna_sched | 41,666 | 9,942 | 5,973 | 4 | 1,101 | +16 | +42 | 0 |
+| gna_gather | 88,547 | 20,756 | 12,733 | 112 | 100,822 | +1 | -1,435 | 124 |
+| gna_simd | 615,111 | 98,887 | 87,392 | 440 | 40,963 | +4 | -1,902 | 9,301 |
+| gna_abc | 20,697 | 4,785 | 3,158 | 32 | 88,060 | +139 | +226 | 0 |
+| gna_comb | 656,127 | 133,996 | 97,030 | 155 | 62,316 | +51 | -174 | 5 |
+| gna_top | 1,512,315 | 292,695 | 219,330 | 839 | 305,323 | +50 | -1,629 | 9,572 |
+
+Every unit but the memory interface takes the pass start, stop and pass
+configuration through registered copies near its loads, two cycles after the
+command unit. What still fails unrepaired is, with two exceptions, the fan-out
+of other nets: the accumulator RAMs' address and enable nets in gna_simd, the
+reset in gna_mem, and the window's reservation counters in gna_gather. The two
+groups that miss on logic alone are listed under known issues.
 
 `make coverage` measured 99.8% of the RTL's lines and 99.4% of its branches,
 from a random initial state, and all 30 rows of `make mutants` are killed,
