@@ -9,6 +9,9 @@ drives it through APB4 registers and a descriptor ring in memory, and all memory
 traffic goes through one 512-bit AXI4 manager with 40-bit addresses. The block
 runs on one clock, 450 MHz in ASAP7.
 
+This is version 0.9 of the block; see Release state below for why it is not
+release 1.0.
+
 ```
  APB ──► gna_cmd ──(pass configuration, start, stop)──► every unit
             │ descriptor fetch, bias, status write
@@ -108,10 +111,10 @@ count at the ports. A missed target fails the case.
 
 | Figure | Target | Measured | Run |
 | --- | --- | --- | --- |
-| Lane utilization, disperse mode | at least 85% | 90.1% (window hit rate 88.8%) | `perf_lane_utilization` |
-| Lane utilization, concentrated only | reported | 84.7% (window hit rate 89.9%) | `perf_lane_utilization` |
+| Lane utilization, disperse mode | at least 85% | 90.2% (window hit rate 88.7%) | `perf_lane_utilization` |
+| Lane utilization, concentrated only | reported | 84.9% (window hit rate 89.8%) | `perf_lane_utilization` |
 | Read channel busy on window misses | at least 85% | 92.7% | `perf_read_busy` |
-| Feature bytes, half the blocks zero, against skipping off | at most 55% | 49.8% | `perf_feature_bytes` |
+| Feature bytes, half the blocks zero, against skipping off | at most 55% | 50.0% | `perf_feature_bytes` |
 | Array enable, d_in = 16 (40 tiles) | at most 3,200 cycles | 1,817 cycles | `perf_array_enable` |
 | Array enable, d_in = 3,712 (one isolated tile) | at most 3,776 cycles | 3,763 cycles | `perf_array_enable` |
 | Weight wait, Citeseer's layer (d_in = 3,712, d_out = 64, six tiles) | at most 10% of MAC cycles | 0.0% (0 of 44,544) | `perf_weight_stream_citeseer` |
@@ -126,11 +129,11 @@ uniform in 100 to 250 cycles, so nearly every request misses the window. The
 feature-bytes run zeroes half of the 64-byte blocks at random and compares the
 same job with and without skipping. The two weight-stream runs have a read
 latency uniform in 100 to 250 cycles. While the weights stream, the testbench
-counts 0.288 and 0.282 weight beats per cycle at the ports over the span of the
-weight reads, and the combination engine is busy for 1.83 and 1.86 times its
+counts 0.286 and 0.280 weight beats per cycle at the ports over the span of the
+weight reads, and the combination engine is busy for 1.84 and 1.87 times its
 MAC cycles, because it also counts the weight loads before the first tile is
 full. A second batch of each run leaves the weight client one read ID, and there
-WEIGHT_WAIT must count the array's waits, which it does (5.0 and 5.1 times the
+WEIGHT_WAIT must count the array's waits, which it does (3.8 and 4.0 times the
 MAC cycles).
 
 Every case reports its aggregation and combination cycle split. The three
@@ -181,42 +184,112 @@ of other nets: the accumulator RAMs' address and enable nets in gna_simd, the
 reset in gna_mem, and the window's reservation counters in gna_gather. The two
 groups that miss on logic alone are listed under known issues.
 
+### Layout
+
+`make pnr` synthesizes each unit of `PNR_UNITS`, lays it out with the router
+under the stock OpenROAD flow scripts from one `syn/pnr/config.mk` and the
+same `syn/gna_top.sdc`, and checks the flow's reports (see `tools/README.rst`).
+A layout passes with every net routed, no router DRC violation and no negative
+setup or hold slack at the slow (WC) and fast (BC) corners at 450 MHz, with
+minimum and maximum delays on every port. The block is far larger than one
+layout, so it is laid out unit by unit at full size. gna_simd and gna_comb, of
+over 600,000 cells each, are laid out by their modules at their shipped
+parameters. Slacks are in ps, measured by `make pnr` on the current design:
+
+| Layout | Cells, synthesis | Cells, layout | Macros | Die (um2) | Setup WC | Setup BC | Hold BC | Hold WC | DRC | Unrouted |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| gna_cmd | 12,608 | 25,712 | 0 | 4,012 | 101.7 | 370.7 | 8.6 | 29.4 | 0 | 0 |
+| gna_mem | 26,531 | 75,877 | 28 | 23,946 | 76.6 | 374.5 | 6.2 | 71.4 | 0 | 0 |
+| gna_sched | 41,666 | 62,281 | 4 | 16,792 | 560.1 | 1,012.7 | 8.6 | 73.0 | 0 | 0 |
+| gna_simd_core | 70,059 | 131,109 | 90 | 44,200 | 260.9 | 876.0 | 5.4 | 66.0 | 0 | 0 |
+| gna_simd_merge | 46,064 | 109,080 | 32 | 32,337 | 126.5 | 390.3 | 7.8 | 74.4 | 0 | 0 |
+| gna_simd_bias | 6,247 | 26,689 | 48 | 13,893 | 581.3 | 951.7 | 7.8 | 75.5 | 0 | 0 |
+| gna_simd_requant | 4,496 | 6,194 | 0 | 1,850 | 49.3 | 347.6 | 9.6 | 68.6 | 0 | 0 |
+| gna_comb_param | 6,977 | 24,589 | 64 | 15,782 | 669.0 | 983.5 | 4.5 | 77.2 | 0 | 0 |
+| gna_comb_deskew | 12,521 | 23,998 | 0 | 5,595 | 542.1 | 582.5 | 9.2 | 28.1 | 0 | 0 |
+| gna_comb_lane | 3,453 | 5,251 | 0 | 1,528 | 402.5 | 1,112.1 | 9.3 | 71.7 | 0 | 0 |
+| gna_comb_bypass | 2,919 | 5,559 | 0 | 1,519 | 78.1 | 376.8 | 9.4 | 46.6 | 0 | 0 |
+| gna_comb_sched | 2,722 | 4,916 | 0 | 1,552 | 108.6 | 370.1 | 9.6 | 62.8 | 0 | 0 |
+| gna_comb_loader | 2,438 | 3,933 | 0 | 1,325 | 157.1 | 391.4 | 10.4 | 50.8 | 0 | 0 |
+| gna_comb_fetch | 493 | 854 | 0 | 476 | 280.9 | 457.3 | 10.3 | 44.8 | 0 | 0 |
+| gna_comb_pe | 412 | 747 | 0 | 436 | 261.3 | 513.6 | 10.9 | 52.6 | 0 | 0 |
+
+These 15 layouts pass. Five more do not, after two attempts or more each on
+the design before its pass-control copies (best figures, from the flow's
+reports after global routing where the layout stopped earlier):
+
+| Layout | Result |
+| --- | --- |
+| gna_abc | hold -443.8 ps at BC after the clock tree, setup -0.5 ps (60% utilization); at 50% the same hold miss, and at 70% the macro placer found no arrangement |
+| gna_gather | 3,276 router DRC violations and unrouted nets, setup +74.5 ps and hold +10.1 ps after global routing, with about 55,000 hold buffers |
+| gna_edge | 1,623 router DRC violations (3,017 at the first attempt), setup +144.3 ps and hold +10.0 ps after global routing |
+| gna_comb_out | 446 router DRC violations, setup +72.7 ps and hold +10.1 ps after global routing |
+| gna_comb_wbuf | 1,388 router DRC violations, routing stopped |
+
+Not laid out at all: the finalization of gna_simd (270,742 cells, of which only
+its requantization lane is laid out), the array of gna_comb (about 385,000
+cells, only its processing element), the array feed gna_comb_skew (79,000
+cells), the reciprocal table, the top module of each of the two large units,
+and gna_top, whose glue holds the clock gates and reset synchronizer.
+
+### Equivalence and gate level
+
+`make eqcheck` proves each laid-out unit's synthesized and routed netlists
+equal to its RTL, with the RAM macros compared at their pins and registers
+matched freely (see `tools/README.rst` for what a proof claims). Both netlists
+of each of the 15 passing layouts above are proven equivalent. The whole
+gna_simd, the only unit with clock gates inside, ended without an answer when
+its budget of 3,600 s ran out, so its clock gates are proven nowhere.
+
+`make gl` runs `dims_16` on the synthesized netlist of the whole top (`make
+synth SYNTH_TOPS=gna_top`) from X, with the platform's cell models and
+behavioural models of the macros. It passes with the same memory image,
+counters and cycle counts as the RTL, and every control output (each VALID and
+READY, pready_o, pslverr_o and irq_o) is known in all 2,728 cycles after reset.
+It runs without timing and on one case.
+
+### Verification
+
 `make coverage` measured 99.8% of the RTL's lines and 99.4% of its branches,
-from a random initial state, and all 30 rows of `make mutants` are killed,
-proven equivalent or waived with a reason.
+every case from a random initial state, `make formal` proves the buffer
+coordinator, the split slot table and the read ID pool at small sizes, and all
+30 rows of `make mutants` are killed, proven equivalent or waived with a
+reason. `make test-all` passes all 99 cases.
+
+### Release state
+
+This is version 0.9, not release 1.0. It has every feature of the
+specification, and no data corruption or hang is known, but a release also
+passes `make pnr` for the whole block, and five layouts fail and several
+modules are not laid out (above).
 
 ## Known issues
 
-- Timing at 450 MHz is shown only by the synthesis tool's layout estimate.
-  Every unit synthesized alone meets it (table above), but with only 2 to
-  11 ps to spare in six of the eight units. Timed as they stand, without the buffers
-  that layout adds, gna_simd (-1,782 ps, 9,292 failing endpoints, mostly the
-  fan-out of the accumulator RAMs' address and enable nets), gna_gather
-  (-1,067 ps), gna_comb (-226 ps) and gna_mem (-168 ps) fail. The control nets
-  of high fan-out (stop, flush, pass start and pass configuration) are not yet
-  distributed through registered copies near their loads.
-  `make synth SYNTH_TOPS=gna_top` gives 1,507,250 cells (218,619 um2 of cells
-  and 839 macros of 305,323 um2, against 2.93 million cells before the storage
-  change), and the estimate meets the 2,222 ps clock with 13 ps to spare.
-  Unrepaired, the whole top has 9,447 failing endpoints in 64 groups, worst
-  -1,388 ps. All but eight groups lose more on nets of high fan-out than they
-  miss by. The eight that miss on logic alone, by 48 ps at most, are the
-  combination scheduler's 40-bit bitmap-base and row-address adds (three
-  groups, up to 48 ps), and by 12 ps or less the finalization's control into its
-  mean multiply, the pass configuration into the write-back's row FIFO stage and
-  row address, the buffer coordinator's oldest bank into the bypass map address,
-  and the weight loader's state into its ring count. The four groups of the
-  previous landing that missed on logic alone no longer fail. Runs differ by
-  tens of ps: the same top before the last change to the array feed met the
-  estimate by 75 ps, with four different groups missing on logic alone by up
-  to 41 ps.
-- Layout (`make pnr`) and the equivalence of routed netlists are not run; they
-  belong to a release. Hold at the fast corner is unchecked.
-  `make gl` runs `dims_16` on the synthesized netlist of `gna_top` from X,
-  with the platform's cell models and behavioural models of the macros, and it
-  passes with the same memory image, counters and cycle counts as the RTL, and
-  every control output known in every cycle after reset. It runs without
-  timing, and only one case on one seed.
+- Layout misses (see Layout): gna_abc misses hold by 444 ps at the fast
+  corner, gna_gather, gna_edge, gna_comb_out and gna_comb_wbuf end with router
+  DRC violations, and the finalization, the array, the array feed and the glue
+  of the two large units and of the top are not laid out. These five layouts
+  were last tried on the design before its pass-control copies, so their
+  figures are of that design. The 15 passing layouts are of the current
+  design.
+- Hold on input ports: the constraints time every input at a minimum delay of
+  40 ps from the ideal clock edge, while the registers behind it see the
+  propagated clock tree, 150 to 480 ps later. Each input-to-register path
+  therefore takes about the tree latency as hold padding, which adds tens of
+  thousands of hold buffers on the larger dies (a third of gna_mem's cell
+  count) and is behind the hold miss of gna_abc and the congestion of
+  gna_gather. The constraints are unchanged, because a minimum input delay that
+  includes the neighbouring unit's clock tree would ease them.
+- Timing rests on the layouts above and, for the rest of the design, on the
+  synthesis estimate, which every unit and the whole top meet. Unrepaired,
+  three groups miss on logic alone: in the whole top, the merge unit's RAM read
+  into its add by 36.8 ps and the SIMD cores' point slot into their drain turn
+  by about 9 ps, and in gna_comb alone, the configuration copy into the
+  bypass's block address by 1.1 ps. The merge unit's layout meets setup by
+  126.5 ps.
+- `make eqcheck` proves the laid-out units only. The whole gna_simd, with the
+  clock gates of its cores, ended without an answer in 3,600 s, and the glue
+  between the modules of gna_simd and gna_comb is in no routed proof.
 - The array feed keeps the next block of each array row in two RAM banks by
   row parity, reading a row's block one cycle early when two rows of one bank
   switch together. This relies on two properties of the combination scheduler
@@ -228,9 +301,17 @@ proven equivalent or waived with a reason.
   exceed MAC cycles plus 64 per tile (21,483 against 16,512 in
   `weights_stall`, whose weight reads are throttled). The target holds in every
   run where WEIGHT_WAIT stays 0, including both weight-stream runs.
-- The weight loader keeps at most 16 requests of 16 beats in flight, so a
-  weight read quota above 16 gains nothing, and a quota below 16 slows the
-  stream below the budget.
+- The weight loader keeps at most 16 requests of up to 16 beats in flight,
+  scale and bias reads included, so a weight read quota above 16 gains nothing,
+  and a quota below 16 slows the stream below the budget. The testbench finds
+  the weight client's reads by address, so a bias read of a combine-first job,
+  which the command unit makes, is not counted.
+- The pass guard of the command unit was widened by the two cycles of the
+  pass-control copies by reasoning. No test fails with the old guard, because
+  it already covered the shortest pass.
+- No case makes the bypass's halved tile multiply carry between its halves;
+  its bound checker asserts the split product against the whole one in every
+  case.
 - The scheduler's record slots hold 6,096 bits in eight field arrays of at most
   3,072 bits each, so they stay in flip-flops under the storage rule as it is
   applied, one array at a time.
