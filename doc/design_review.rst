@@ -303,11 +303,13 @@ covers it.
        and one after an ABORT write, against the specification's rule that no
        new address follows the stop.
      - high
-     - The memory interface halts new addresses from the cycle an error
-       response arrives until the command unit's stop takes over. The
-       specification now states that an address can still follow an ABORT
-       write by one cycle.
-     - ``ctrl_stop_reads``, ``ctrl_stop_write_error``, ``ctrl_stop_writes``
+     - The memory interface halts new addresses for 12 cycles from the cycle
+       an error response arrives, within which the command unit's stop takes
+       over. The specification now states that an address can still follow an
+       ABORT write by one cycle.
+     - ``ctrl_stop_reads``, ``ctrl_stop_write_error``, ``ctrl_stop_writes``,
+       the memory unit bench's error phase, and the top checker's assertion
+       that a stop follows every read error within the halt
    * - The weight client could hold more than its 16 read IDs, because a
        request that crossed a 4 KiB page was split into two bursts and the
        scale and bias reads ran outside the count.

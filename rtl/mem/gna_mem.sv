@@ -60,6 +60,7 @@ module gna_mem
   localparam int unsigned BackDepth = 32;
   localparam int unsigned StatusDepth = 16;
   localparam int unsigned ErrQueueDepth = 4;
+  localparam int unsigned HaltCountWidth = $clog2(MemHaltCycles + 1);
 
   // Read clients as arrays
   logic [NumReaders-1:0] rd_req_valid;
@@ -131,8 +132,7 @@ module gna_mem
   // Address halt on error responses
   logic rd_error_now;
   logic wr_error_now;
-  logic status_open_q;
-  logic error_halt_q;
+  logic [HaltCountWidth-1:0] halt_count_q;
   logic issue_halt;
 
   // Errors
@@ -299,30 +299,21 @@ module gna_mem
     arb_beats_m1[ReqBack] = wr_piece_beats_m1[WR_BACK];
   end
 
-  // Halt new addresses from the cycle an error response arrives, ahead of the
-  // command unit's stop, which follows a few cycles later and then holds the
-  // halt. A failed status write is excluded because no stop follows it. Only
-  // the status write is outstanding while its response can arrive, since the
-  // status record is issued after every output write has its response.
+  // Halt new addresses from the cycle an error response arrives until the
+  // command unit's stop, which follows within a few cycles, takes over. The
+  // halt ends by itself, so a failed status write, which no stop follows,
+  // only delays the next request.
   assign rd_error_now = m_axi_rvalid_i && m_axi_rready_o && m_axi_rresp_i[1];
-  assign wr_error_now = m_axi_bvalid_i && m_axi_bready_o && m_axi_bresp_i[1] && !status_open_q;
-  assign issue_halt = ctrl.stop || error_halt_q || rd_error_now || wr_error_now;
+  assign wr_error_now = m_axi_bvalid_i && m_axi_bready_o && m_axi_bresp_i[1];
+  assign issue_halt = ctrl.stop || (halt_count_q != '0) || rd_error_now || wr_error_now;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      status_open_q <= 1'b0;
-    end else if (wr_piece_grant[WR_STATUS]) begin
-      status_open_q <= 1'b1;
-    end else if (status_wr.rsp_valid) begin
-      status_open_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || ctrl.stop) begin
-      error_halt_q <= 1'b0;
+      halt_count_q <= '0;
     end else if (rd_error_now || wr_error_now) begin
-      error_halt_q <= 1'b1;
+      halt_count_q <= HaltCountWidth'(MemHaltCycles);
+    end else if (halt_count_q != '0) begin
+      halt_count_q <= halt_count_q - HaltCountWidth'(1);
     end
   end
 

@@ -65,6 +65,10 @@ package gna_pkg;
   // Cycles from the pass control of gna_cmd to the logic of every unit
   localparam int unsigned CtrlLatency = 2;
 
+  // Cycles for which gna_mem holds back new addresses after an error response,
+  // longer than the command unit takes to raise the stop
+  localparam int unsigned MemHaltCycles = 12;
+
   typedef logic [AddrWidth-1:0] addr_t;
   typedef logic [BeatWidth-1:0] beat_t;
   typedef logic [BeatBytes-1:0] strb_t;

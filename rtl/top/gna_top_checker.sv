@@ -12,6 +12,7 @@ module gna_top_checker
     input logic              ctrl_pending,
     input logic              status_req,
     input logic              desc_req,
+    input logic              mem_rd_error,
     input logic [Copies-1:0] copy_start,
     input logic [Copies-1:0] copy_stop,
     input logic              edge_en,
@@ -31,6 +32,14 @@ module gna_top_checker
     input logic              cmd_en,
     input logic              cmd_inputs
 );
+
+  // The memory interface's own halt after an error response ends by itself, so
+  // the command unit must raise the stop before it does. A failed status write
+  // raises no stop, so only read errors are checked here.
+  stop_follows_read_error :
+  assert property (@(posedge clk_i) disable iff (rst_n !== 1'b1)
+      mem_rd_error |-> ##[0:MemHaltCycles] stop)
+  else $error("gna_top: no stop within the memory interface's halt after a read error");
 
   // No input arrives at a unit whose clock is stopped
   edge_gated_quiet :
@@ -121,6 +130,7 @@ bind gna_top gna_top_checker #(
     .ctrl_pending(ctrl.ctrl_pending),
     .status_req(status_wr.req_valid),
     .desc_req(desc_rd.req_valid),
+    .mem_rd_error(u_mem.rd_error_now),
     .copy_start({
       u_edge.pass_start,
       u_edge.fetch_start,
