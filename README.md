@@ -142,12 +142,12 @@ datasets`, with ReLU and the self term, bit for bit against the model:
 
 | Graph | Order | Aggregation cycles | Combination cycles |
 | --- | --- | --- | --- |
-| IMDB-BIN (2,647 vertices, 28,624 edges, d = 144, d_out = 64, mean) | aggregate first | 52,129 | 24,506 |
-| | combine first | 42,301 | 26,903 |
-| Cora (2,708 vertices, 10,556 edges, d = 1,440, d_out = 128, sum) | aggregate first | 481,928 | 497,608 |
-| | combine first | 489,868 | 500,494 |
-| Citeseer (3,327 vertices, 9,104 edges, d = 3,712, d_out = 64, sum) | aggregate first | 1,053,665 | 1,061,183 |
-| | combine first | 777,981 | 780,930 |
+| IMDB-BIN (2,647 vertices, 28,624 edges, d = 144, d_out = 64, mean) | aggregate first | 52,126 | 24,506 |
+| | combine first | 42,316 | 26,900 |
+| Cora (2,708 vertices, 10,556 edges, d = 1,440, d_out = 128, sum) | aggregate first | 481,945 | 497,610 |
+| | combine first | 489,829 | 500,492 |
+| Citeseer (3,327 vertices, 9,104 edges, d = 3,712, d_out = 64, sum) | aggregate first | 1,053,733 | 1,061,251 |
+| | combine first | 777,928 | 780,968 |
 
 The two engines overlap, so the figures are not additive. Weights now stream
 one row behind the array, so Citeseer's layer, which alternated weight loads
