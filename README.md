@@ -168,7 +168,7 @@ layout adds to nets of high fan-out. Every unit and the whole top meet the
 | Top | Cells | Registers | Cell area (um2) | Macros | Macro area (um2) | Estimate slack (ps) | Worst slack, unrepaired (ps) | Failing endpoints, unrepaired |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | gna_cmd | 12,608 | 3,231 | 1,760 | 0 | 0 | +1 | +62 | 0 |
-| gna_mem | 26,531 | 6,787 | 3,693 | 28 | 2,601 | +43 | -55 | 419 |
+| gna_mem | 26,526 | 6,789 | 3,695 | 28 | 2,601 | +20 | -24 | 1 |
 | gna_edge | 56,839 | 15,052 | 8,423 | 68 | 9,460 | +221 | -88 | 24 |
 | gna_sched | 41,666 | 9,942 | 5,973 | 4 | 1,101 | +16 | +42 | 0 |
 | gna_gather | 88,547 | 20,756 | 12,733 | 112 | 100,822 | +1 | -1,435 | 124 |
@@ -179,10 +179,11 @@ layout adds to nets of high fan-out. Every unit and the whole top meet the
 
 Every unit but the memory interface takes the pass start, stop and pass
 configuration through registered copies near its loads, two cycles after the
-command unit. What still fails unrepaired is, with two exceptions, the fan-out
+command unit. What still fails unrepaired is, but for three small groups, the fan-out
 of other nets: the accumulator RAMs' address and enable nets in gna_simd, the
-reset in gna_mem, and the window's reservation counters in gna_gather. The two
-groups that miss on logic alone are listed under known issues.
+back buffer's read pointer in gna_mem, and the window's reservation counters in
+gna_gather. The groups that miss on logic alone are listed under known
+issues.
 
 ### Layout
 
@@ -199,7 +200,7 @@ parameters. Slacks are in ps, measured by `make pnr` on the current design:
 | Layout | Cells, synthesis | Cells, layout | Macros | Die (um2) | Setup WC | Setup BC | Hold BC | Hold WC | DRC | Unrouted |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | gna_cmd | 12,608 | 25,712 | 0 | 4,012 | 101.7 | 370.7 | 8.6 | 29.4 | 0 | 0 |
-| gna_mem | 26,531 | 75,877 | 28 | 23,946 | 76.6 | 374.5 | 6.2 | 71.4 | 0 | 0 |
+| gna_mem | 26,526 | 74,977 | 28 | 23,953 | 76.1 | 375.4 | 1.0 | 73.5 | 0 | 0 |
 | gna_sched | 41,666 | 62,281 | 4 | 16,792 | 560.1 | 1,012.7 | 8.6 | 73.0 | 0 | 0 |
 | gna_simd_core | 70,059 | 131,109 | 90 | 44,200 | 260.9 | 876.0 | 5.4 | 66.0 | 0 | 0 |
 | gna_simd_merge | 46,064 | 109,080 | 32 | 32,337 | 126.5 | 390.3 | 7.8 | 74.4 | 0 | 0 |
