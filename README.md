@@ -175,7 +175,7 @@ layout adds to nets of high fan-out. Every unit and the whole top meet the
 | gna_simd | 615,111 | 98,887 | 87,392 | 440 | 40,963 | +4 | -1,902 | 9,301 |
 | gna_abc | 20,697 | 4,785 | 3,158 | 32 | 88,060 | +139 | +226 | 0 |
 | gna_comb | 656,127 | 133,996 | 97,030 | 155 | 62,316 | +51 | -174 | 5 |
-| gna_top | 1,512,315 | 292,695 | 219,330 | 839 | 305,323 | +50 | -1,629 | 9,572 |
+| gna_top | 1,511,847 | 292,697 | 219,319 | 839 | 305,323 | +77 | -1,489 | 9,491 |
 
 Every unit but the memory interface takes the pass start, stop and pass
 configuration through registered copies near its loads, two cycles after the
@@ -284,10 +284,13 @@ modules are not laid out (above).
 - Timing rests on the layouts above and, for the rest of the design, on the
   synthesis estimate, which every unit and the whole top meet. Unrepaired,
   three groups miss on logic alone: in the whole top, the merge unit's RAM read
-  into its add by 36.8 ps and the SIMD cores' point slot into their drain turn
-  by about 9 ps, and in gna_comb alone, the configuration copy into the
-  bypass's block address by 1.1 ps. The merge unit's layout meets setup by
-  126.5 ps.
+  into its add by 30.4 ps and the write-back's row address step by 15.7 ps, and
+  in gna_comb alone, the configuration copy into the bypass's block address by
+  1.1 ps. Runs differ by tens of ps: the whole-top run before the last change
+  to the memory interface had the merge group at 36.8 ps and, in place of the
+  row address, the SIMD cores' point slot at about 9 ps. The merge unit's
+  layout meets setup at the slow corner by 126.5 ps, and the write-back's
+  (gna_comb_out) had +72.7 ps after global routing before its DRC miss.
 - `make eqcheck` proves the laid-out units only. The whole gna_simd, with the
   clock gates of its cores, ended without an answer in 3,600 s, and the glue
   between the modules of gna_simd and gna_comb is in no routed proof.
