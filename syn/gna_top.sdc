@@ -4,17 +4,34 @@
 # for the neighbouring units.
 
 set clock_period 2222
-create_clock -name core_clock -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks core_clock]
 
-# Port delays, minimum and maximum on every port but the clock
+# Clock-tree insertion delay of the unit, from its layout settings
+set clock_latency 0
+if {[info exists ::env(GNA_CLOCK_LATENCY)]} {
+  set clock_latency $::env(GNA_CLOCK_LATENCY)
+}
+
+# Core clock, with the tree's delay as ideal latency until the tree is built
+create_clock -name core_clock -period $clock_period [get_ports clk_i]
+set_clock_latency $clock_latency [get_clocks core_clock]
+
+# Port clock of the neighbouring units. Their registers hang on the same
+# balanced tree, so their edge reaches the ports one insertion delay late. A
+# source latency is used because the layout tool drops a virtual clock's
+# network latency once the tree is propagated.
+create_clock -name port_clock -period $clock_period
+set_clock_latency -source $clock_latency [get_clocks port_clock]
+
+set_clock_uncertainty 50 [get_clocks {core_clock port_clock}]
+
+# Port delays beyond the insertion delay, minimum and maximum on every port
+# but the clock
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -clock core_clock -max [expr {0.35 * $clock_period}] $data_inputs
-set_input_delay -clock core_clock -min 40 $data_inputs
-set_output_delay -clock core_clock -max [expr {0.35 * $clock_period}] [all_outputs]
-set_output_delay -clock core_clock -min 0 [all_outputs]
+set_input_delay -clock port_clock -max [expr {0.35 * $clock_period}] $data_inputs
+set_input_delay -clock port_clock -min 40 $data_inputs
+set_output_delay -clock port_clock -max [expr {0.35 * $clock_period}] [all_outputs]
+set_output_delay -clock port_clock -min 0 [all_outputs]
 
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2 [all_outputs]
-
