@@ -328,6 +328,14 @@ that step is not yet in the weight buffer. This includes the wait for the first
 weight rows of a pass, and in such a cycle the array takes no step.
 
 ``irq_o`` is high while any bit of IRQ_STATUS & IRQ_ENABLE is set.
+It follows the two registers in the same cycle, so a write to IRQ_ENABLE or
+IRQ_STATUS is seen at ``irq_o`` from the first cycle after the write's access
+phase. The block sets IRQ_STATUS.DONE or IRQ_STATUS.ERROR for a job at most 8
+cycles after the write response of the job's status record is accepted on the
+B channel, whether that response is OKAY or an error. A job whose descriptor
+fetch fails writes no status record, and its IRQ_STATUS.ERROR is set at most 8
+cycles after the last read beat of the descriptor is accepted. No bit is set at
+any other time.
 
 Error codes and clients
 ~~~~~~~~~~~~~~~~~~~~~~~
