@@ -32,6 +32,9 @@ Testbench
 * checks, switched on by a case, that no new address other than the status
   record follows a job's error or abort, that no read or write is open when a
   status record is issued, and that irq_o rose as often as the model predicts;
+* plusargs that a case passes to the simulation (its ``plusargs`` list), with
+  which a bound checker fails the run when the corner case the case was written
+  for never happened (``+BYPASS_CARRY``);
 * a cycle watchdog that ends a hung run as a failure.
 
 The top-level checker compares every unit's copy of the pass start and stop
@@ -95,7 +98,10 @@ tagged ``ci``, and ``make test-all`` runs all of them.
        ``dout_1024``, ``dout_odd16``, ``multi_tile``, ``interval_32n17``,
        ``cov_tile_sizes``, ``review_simd_widest_rows``, ``address_carries``
        (outputs, intermediates and bitmaps across 1 MiB boundaries, so that the
-       combination scheduler's and the bypass's halved address adds carry)
+       combination scheduler's and the bypass's halved address adds carry),
+       ``bypass_multiply_carry`` (tiles whose bypass row multiply carries
+       between its halves into the next partial product, the high half alone
+       and the finished product)
    * - Weight streaming and combination back-pressure
      - ``weights_stream``, ``weights_stall``, ``cov_comb_bound``,
        ``cov_comb_backlog``, ``review_weight_pages_quota``,

@@ -271,6 +271,9 @@ def run_case(name, case, args):
         result["notes"].append("random start state, seed %d" % seed)
     script = os.path.abspath(os.path.join(outdir, "script.txt"))
     command = "%s +SCRIPT=%s +MAX_CYCLES=%d" % (sim_cmd, script, manifest["max_cycles"])
+    # Plusargs of the case, such as a checker's demand for a corner case
+    for plusarg in case.get("plusargs", []):
+        command += " +%s" % plusarg
     log_path = os.path.join(outdir, "sim.log")
     try:
         run = subprocess.run(command, shell=True, cwd=outdir, stdout=subprocess.PIPE,

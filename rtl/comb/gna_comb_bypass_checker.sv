@@ -7,6 +7,8 @@ module gna_comb_bypass_checker
     input logic           rst_ni,
     input logic           flush_i,
     input logic           base_done_i,
+    input logic           mul_carry_i,
+    input logic           mul_add_i,
     input addr_t          out_addr_i,
     input logic    [31:0] out_stride_i,
     input vertex_t        first_i,
@@ -48,6 +50,53 @@ module gna_comb_bypass_checker
   base_done_offset :
   cover property (base_done_i && (map_offset_i != '0));
 
+  // Carries from the low half of the multiply, taken by the next partial product, by the
+  // high half alone or by the finished product
+  logic carry_into_add;
+  logic carry_into_high;
+  logic carry_into_product;
+
+  assign carry_into_add     = mul_carry_i && !base_done_i && mul_add_i && !flush_i;
+  assign carry_into_high    = mul_carry_i && !base_done_i && !mul_add_i && !flush_i;
+  assign carry_into_product = mul_carry_i && base_done_i && !flush_i;
+
+  row_carry_into_add :
+  cover property (carry_into_add);
+
+  row_carry_into_high :
+  cover property (carry_into_high);
+
+  row_carry_into_product :
+  cover property (carry_into_product);
+
+  // Count the carries since the last reset, for the end of the test
+  int unsigned carries_into_add;
+  int unsigned carries_into_high;
+  int unsigned carries_into_product;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni !== 1'b1) begin
+      carries_into_add     <= 0;
+      carries_into_high    <= 0;
+      carries_into_product <= 0;
+    end else begin
+      carries_into_add     <= carries_into_add + int'(carry_into_add);
+      carries_into_high    <= carries_into_high + int'(carry_into_high);
+      carries_into_product <= carries_into_product + int'(carry_into_product);
+    end
+  end
+
+  // A case run with +BYPASS_CARRY fails unless the carry reached all three
+  final begin
+    $display("%m: multiply carries into the next add %0d, the high half %0d, the product %0d",
+             carries_into_add, carries_into_high, carries_into_product);
+    if ($test$plusargs("BYPASS_CARRY")) begin
+      if ((carries_into_add == 0) || (carries_into_high == 0) || (carries_into_product == 0)) begin
+        $error("gna_comb_bypass: a use of the multiply carry was never seen");
+      end
+    end
+  end
+
 endmodule
 
 bind gna_comb_bypass gna_comb_bypass_checker u_bypass_checker (
@@ -55,6 +104,8 @@ bind gna_comb_bypass gna_comb_bypass_checker u_bypass_checker (
     .rst_ni         (rst_ni),
     .flush_i        (flush_i),
     .base_done_i    ((state_q == BypassBase) && (mul_plier_q == '0)),
+    .mul_carry_i    ((state_q == BypassBase) && mul_carry_q),
+    .mul_add_i      (mul_plier_q[0]),
     .out_addr_i     (out_addr_i),
     .out_stride_i   (out_stride_i),
     .first_i        (map_first_q),
