@@ -856,7 +856,8 @@ larger than 4,096 bits.
 Flip-flops hold the pipeline and skid registers. They also hold control arrays
 of one or two bits per entry, such as valid bits, where the array needs a clear
 of every entry at once or more than one access per cycle. Data storage always
-goes into RAM. The table below lists every array over 4,096 bits that stays in
+goes into RAM. A record store counts as one array, with all fields of an entry
+together. The table below lists every array over 4,096 bits that stays in
 flip-flops, with its size and reason.
 
 A FIFO larger than 4,096 bits keeps its entries in a two-port RAM and up to
@@ -873,23 +874,32 @@ unless its instance forwards or discards that read.
      - Array
      - Bits
      - Reason
-   * - Memory interface, scheduler, command unit, buffer coordinator,
-       combination write-back
+   * - Memory interface, command unit, buffer coordinator, combination
+       write-back
      - None
      - 0
      - Every array over 4,096 bits is in RAM.
+   * - Scheduler
+     - Record slots, eight vertex records of 762 bits
+     - 6,096
+     - None that this section allows, so the store is a miss. The intake
+       fills one record while the dispatch reads another in the same cycle.
+       See the storage list of the verification guide.
    * - Edge unit
-     - None
-     - 0
-     - The beat rings, the fetch and record reorder buffers and the bitmap
-       cache's lines and fill buffer are in RAM. Its tags and fill slot numbers
-       (4,096 bits together) and its valid, pending and filled bits stay in
-       flip-flops, because a pass start clears them together.
+     - Bitmap cache line state, a valid bit, a pending bit, a tag and a fill
+       slot for each of 128 sets
+     - 4,352
+     - None that this section allows, so the store is a miss. A lookup, a
+       fill check, a retag and an install reach up to three sets in one cycle,
+       and a pass start clears every valid and pending bit. The beat rings, the
+       fetch and record reorder buffers and the bitmap cache's lines and fill
+       buffer are in RAM.
    * - Gather unit
      - Block valid bits and retagged-slot marks of the source window
      - 4,096 each
-     - One bit per window block. A pass start clears every bit at once, and a
-       cycle takes four fill sets, a retag clear and a line read.
+     - One bit per window block and one per tag slot, at the limit. A pass
+       start clears every valid bit at once, and a cycle takes four fill sets,
+       a retag clear and a line read. The tags are in RAM.
    * - SIMD unit
      - None
      - 0

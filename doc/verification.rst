@@ -210,11 +210,13 @@ Storage list
 
 The storage rule of the interface specification puts every array over 4,096
 bits into RAM. The table lists each array over 4,096 bits that the RTL held in
-flip-flops before the rule was applied, with its size in bits at ``gna_top``'s
-default parameters and where it is held now. A FIFO's size is its depth times
-its width. The list was made by elaborating ``gna_top`` and counting the
-flip-flop bits of each named array and of each memory inferred outside the RAM
-wrappers.
+flip-flops before the rule was applied or still holds there, with its size in
+bits at ``gna_top``'s default parameters and where it is held now. A FIFO's
+size is its depth times its width. A record store counts as one array, with
+all fields of an entry together, even where each field is declared as an array
+of its own. The list was made by elaborating ``gna_top``, counting the
+flip-flop bits of each register and of each memory inferred outside the RAM
+wrappers, and adding up the fields that one module indexes by the same entry.
 
 .. list-table::
    :header-rows: 1
@@ -223,7 +225,7 @@ wrappers.
    * - Unit
      - File
      - Array
-     - Bits before
+     - Bits
      - After
    * - Combination write-back
      - ``rtl/comb/gna_comb_out.sv``
@@ -235,11 +237,21 @@ wrappers.
      - ``u_bypass_fifo``, 8 x 550
      - 4,400
      - RAM, with a 1,650-bit show-ahead stage
-   * - Memory interface, scheduler, command unit, buffer coordinator
-     - ``rtl/mem/``, ``rtl/sched/``, ``rtl/cmd/``, ``rtl/abc/``
+   * - Memory interface, command unit, buffer coordinator
+     - ``rtl/mem/``, ``rtl/cmd/``, ``rtl/abc/``
      - None
      - 0
      - No change needed
+   * - Scheduler
+     - ``rtl/sched/gna_sched_intake.sv``
+     - record slots, 8 x 762
+     - 6,096
+     - Flip-flops, a miss (below)
+   * - Edge unit
+     - ``rtl/edge/gna_edge_bitmap.sv``
+     - bitmap cache line state, 128 x 34
+     - 4,352
+     - Flip-flops, a miss (below)
    * - Combination weight buffer
      - ``rtl/comb/gna_comb_wbuf.sv``
      - ``u_stage``, 32 x 524
@@ -267,12 +279,33 @@ wrappers.
      - 4 x 65,536
      - RAM, two 32 x 2,048 copies per core written together
 
-Two groups sit at or near the limit and stay in flip-flops. The gather tag
-store's valid and written bits, ``valid_q`` and ``written_q`` in
-``rtl/gather/gna_gather_tags.sv``, are 4,096 bits each, one bit per window
-block. The scheduler's record slot fields in
-``rtl/sched/gna_sched_intake.sv`` total 6,096 bits over eight slots, in eight
-separate arrays of at most 3,072 bits.
+The current blocks of the combination array, ``block_q``, are the array's
+operand pipeline and meet the rule. Two record stores over 4,096 bits stay in
+flip-flops without a reason that the rule allows, which admits only pipeline
+and skid registers and control arrays of one or two bits per entry. Both are
+misses against the Storage section of the interface specification, and moving
+either into RAM changes its unit's pipeline.
+
+* The scheduler's record slots hold, for each of eight vertex records, the
+  vertex, degree, self bitmap, self coefficient, split flag and chunk count
+  (122 bits) and a beat count and zero marks per chunk and segment (640 bits).
+  In one cycle the intake writes the record it is filling, adding an edge's
+  counts into one chunk of every segment, while the dispatch reads the record
+  at the head of the ready queue. The dispatch uses that record's chunk count
+  and split flag in the same cycle to step its walk, and it sums the counts of
+  all four chunks of one segment. One RAM would need two read ports, and both
+  stages use their read in the cycle that they address it.
+* The edge unit's bitmap cache keeps a valid bit, a pending bit, a 27-bit tag
+  and a 5-bit fill slot for each of 128 sets. In one cycle the lookup reads
+  every field of one set without a register stage, the returning fill reads
+  the pending bit and fill slot of another set, a retag writes the set that
+  missed in the cycle before and the fill's install writes the second set. A pass start clears every valid and
+  pending bit. Counted apart, the tags and fill slots are exactly 4,096 bits.
+
+The gather unit's block valid bits (``valid_q``) and retagged-slot marks
+(``written_q``) in ``rtl/gather/gna_gather_tags.sv`` are one bit per window
+block and per tag slot, 4,096 bits each, and sit at the limit. The tags of the
+slots are in RAM.
 
 ``gna_fifo`` itself moves an instance over 4,096 bits into RAM, behind the same
 ports. Its bound checker asserts that no entry is lost or doubled, that the head
