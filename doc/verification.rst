@@ -19,8 +19,9 @@ Testbench
   beat and error write response and release them in the same cycle;
 * protocol checkers for AXI (stable payloads, no burst across 4 KiB, no read ID
   reused while outstanding, no write data before its address, nothing valid in
-  reset) and APB, and an interrupt monitor that follows the APB accesses to
-  IRQ_STATUS and IRQ_ENABLE and checks irq_o against IRQ_STATUS & IRQ_ENABLE;
+  reset) and APB;
+* an interrupt monitor that predicts IRQ_STATUS from the ports and checks
+  irq_o against the prediction and IRQ_ENABLE in every cycle (see below);
 * a read-ID monitor for the weight client: each case names the arrays that the
   client reads (the weight matrix, the scales and, in an aggregate-first job,
   the biases), and a run fails when more than 16 reads of them are outstanding;
@@ -33,6 +34,19 @@ Testbench
   record follows a job's error or abort, that no read or write is open when a
   status record is issued, and that irq_o rose as often as the model predicts;
 * a cycle watchdog that ends a hung run as a failure.
+
+The interrupt monitor takes the first read after a job has ended as the fetch
+of the next descriptor, and the single-beat write at offset 0xC0 of that
+descriptor as its status record. The record's write response sets ERROR when
+the response is an error or the record carries a nonzero error code, and DONE
+otherwise. The last beat of a fetch that had an error beat sets ERROR. A set
+may appear at irq_o in any of the 8 cycles that the specification allows, and
+either level is accepted there. Outside these windows irq_o must equal the
+predicted IRQ_STATUS & IRQ_ENABLE exactly, writes to IRQ_ENABLE and IRQ_STATUS
+count from the cycle after their access phase, and irq_o must be low while
+``rst_ni`` is low. Every IRQ_STATUS read is compared with the prediction. A
+write of one that falls within a set's window leaves that bit unknown until a
+read or irq_o decides it.
 
 The top-level checker compares every unit's copy of the pass start and stop
 with the command unit's, two cycles later, so a unit clock gate that closes too
@@ -133,7 +147,8 @@ tagged ``ci``, and ``make test-all`` runs all of them.
    * - Jobs back to back, tiny jobs and idle gaps
      - ``ctrl_ring_back_to_back``, ``ctrl_tiny_jobs``, ``ctrl_idle_gaps``
    * - Interrupt mask and clear
-     - ``irq_mask``
+     - ``irq_mask``, ``irq_mask_running`` (each way a job ends, under partial
+       masks, with IRQ_ENABLE written and bits cleared while a job runs)
    * - Reset
      - ``reset_mid_traffic``, ``review_reset_first_cycle`` (reset during an
        APB access, accesses in the first cycle after reset),

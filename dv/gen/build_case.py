@@ -984,21 +984,40 @@ class CaseBuilder:
         s.add("irq_level", int(bool(state["irq"] & state["irq_enable"])))
         s.apb_read(REG["IRQ_STATUS"], state["irq"], 3)
 
+    def await_pass(self, step, state):
+        """Wait until the first pending job runs the pass named by "during". The job then
+        completes after the access that follows, so its interrupt is set after it, and the
+        testbench's interrupt monitor checks irq_o in the meantime."""
+        if "during" not in step:
+            return False
+        if not state["pending"]:
+            raise CaseError("%s during a pass needs a submitted job" % step["op"])
+        job = self.jobs[state["pending"][0][0]]
+        self.script.poll(REG["STATUS"], PASS_CODES[step["during"]] << 4 | 1, 0x31,
+                         10 * job["estimate"])
+        return True
+
     def step_irq_enable(self, step, state):
         enable = number(step["enable"])
-        self.script.comment("IRQ_ENABLE %d with IRQ_STATUS %d" % (enable, state["irq"]))
+        running = self.await_pass(step, state)
+        self.script.comment("IRQ_ENABLE %d with IRQ_STATUS %d%s" % (
+            enable, state["irq"], " while a job runs" if running else ""))
         self.script.apb_write(REG["IRQ_ENABLE"], enable)
         state["irq_enable"] = enable & 3
         self.track_irq(state)
-        self.check_irq(state)
+        if not running:
+            self.check_irq(state)
 
     def step_irq_clear(self, step, state):
         bits = number(step["bits"])
-        self.script.comment("clear IRQ_STATUS bits %d of %d" % (bits, state["irq"]))
+        running = self.await_pass(step, state)
+        self.script.comment("clear IRQ_STATUS bits %d of %d%s" % (
+            bits, state["irq"], " while a job runs" if running else ""))
         self.script.apb_write(REG["IRQ_STATUS"], bits)
         state["irq"] &= ~bits
         self.track_irq(state)
-        self.check_irq(state)
+        if not running:
+            self.check_irq(state)
 
     def step_clear_error(self, step, state):
         s = self.script

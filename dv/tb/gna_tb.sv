@@ -68,6 +68,9 @@ module gna_tb;
   logic bready;
 
   int unsigned irq_rises;
+  int unsigned irq_done_sets;
+  int unsigned irq_error_sets;
+  int unsigned irq_reads_checked;
 
   // Clock
   initial begin
@@ -221,17 +224,41 @@ module gna_tb;
   );
 
   gna_tb_irq_monitor u_irq (
-      .clk_i    (clk),
-      .rst_ni   (rst_ni),
-      .irq_i    (irq),
-      .psel_i   (psel),
-      .penable_i(penable),
-      .pwrite_i (pwrite),
-      .paddr_i  (paddr),
-      .pwdata_i (pwdata),
-      .pready_i (pready),
-      .prdata_i (prdata),
-      .rises_o  (irq_rises)
+      .clk_i          (clk),
+      .rst_ni         (rst_ni),
+      .irq_i          (irq),
+      .psel_i         (psel),
+      .penable_i      (penable),
+      .pwrite_i       (pwrite),
+      .paddr_i        (paddr),
+      .pwdata_i       (pwdata),
+      .pready_i       (pready),
+      .prdata_i       (prdata),
+      .arid_i         (arid),
+      .araddr_i       (araddr),
+      .arlen_i        (arlen),
+      .arvalid_i      (arvalid),
+      .arready_i      (arready),
+      .rid_i          (rid),
+      .rresp_i        (rresp),
+      .rlast_i        (rlast),
+      .rvalid_i       (rvalid),
+      .rready_i       (rready),
+      .awaddr_i       (awaddr),
+      .awlen_i        (awlen),
+      .awvalid_i      (awvalid),
+      .awready_i      (awready),
+      .wdata_i        (wdata),
+      .wlast_i        (wlast),
+      .wvalid_i       (wvalid),
+      .wready_i       (wready),
+      .bresp_i        (bresp),
+      .bvalid_i       (bvalid),
+      .bready_i       (bready),
+      .rises_o        (irq_rises),
+      .done_sets_o    (irq_done_sets),
+      .error_sets_o   (irq_error_sets),
+      .reads_checked_o(irq_reads_checked)
   );
 
   // Port counts since the last reset or counter clear
@@ -984,6 +1011,8 @@ module gna_tb;
       if (client_low.size() != 0)
         $display("TB weight client held at most %0d read IDs, %0d over the limit", client_peak,
                  client_over);
+      $display("TB interrupt sets predicted %0d DONE and %0d ERROR, %0d IRQ_STATUS reads checked",
+               irq_done_sets, irq_error_sets, irq_reads_checked);
       $display("TB interrupts seen %0d, errors %0d", irq_rises, error_count);
       tb_finish();
     end
