@@ -24,7 +24,11 @@ Testbench
   irq_o against the prediction and IRQ_ENABLE in every cycle (see below);
 * a read-ID monitor for the weight client: each case names the arrays that the
   client reads (the weight matrix, the scales and, in an aggregate-first job,
-  the biases), and a run fails when more than 16 reads of them are outstanding;
+  the biases), and a run fails when more reads of them are outstanding than
+  the 16 IDs the client may use or the fewer that RD_QUOTA allows. The biases
+  of a combine-first job are not counted, because the command unit reads them
+  under its own client 0 before the aggregate pass, so they take none of the
+  weight client's IDs;
 * an APB host and a script interpreter, so that each case is a generated
   script of register accesses, waits, resets and memory checks;
 * knobs that write ABORT a set number of cycles after the first read of an

@@ -338,18 +338,41 @@ module gna_tb;
   end
 
   // Read bursts of the weight client, told apart by the arrays they read. The weight client
-  // holds at most WeightClientIds read IDs at once.
+  // holds at most WeightClientIds read IDs at once, or fewer when RD_QUOTA allows fewer. The
+  // biases of a combine-first job are read by the command unit under its own client, so the
+  // cases do not name them.
   localparam int unsigned WeightClientIds = 16;
+  localparam logic [ApbAddrWidth-1:0] RdQuotaOffset = 12'h044;
+  localparam int unsigned WeightQuotaLsb = 16;
+  localparam int unsigned QuotaWidth = 7;
+  localparam int unsigned QuotaMax = 64;
   logic [AddrWidth-1:0] client_low[$];
   logic [AddrWidth-1:0] client_high[$];
   logic [2**AxiIdWidth-1:0] client_busy;
+  int unsigned client_limit;
   int unsigned client_peak;
   int unsigned client_over;
 
   initial begin
-    client_busy = '0;
-    client_peak = 0;
-    client_over = 0;
+    client_busy  = '0;
+    client_limit = WeightClientIds;
+    client_peak  = 0;
+    client_over  = 0;
+  end
+
+  // Read IDs that a weight quota allows, 0 counting as 1 and values above 64 as 64
+  function automatic int unsigned weight_limit(logic [QuotaWidth-1:0] quota);
+    int unsigned allowed;
+    allowed = (quota == '0) ? 1 : (quota > QuotaMax) ? QuotaMax : int'(quota);
+    return (allowed < WeightClientIds) ? allowed : WeightClientIds;
+  endfunction
+
+  // Follow RD_QUOTA from the cycle after each write, and its reset value in reset
+  always @(posedge clk) begin
+    if (rst_ni !== 1'b1) client_limit <= WeightClientIds;
+    else if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && pwrite === 1'b1 &&
+             paddr == RdQuotaOffset)
+      client_limit <= weight_limit(pwdata[WeightQuotaLsb+:QuotaWidth]);
   end
 
   function automatic bit client_address(logic [AddrWidth-1:0] address);
@@ -374,10 +397,10 @@ module gna_tb;
       if (arvalid === 1'b1 && arready === 1'b1 && client_address(araddr)) busy[arid] = 1'b1;
       held = $countones(busy);
       if (held > client_peak) client_peak = held;
-      if (held > WeightClientIds && held > $countones(client_busy)) begin
+      if (held > client_limit && held > $countones(client_busy)) begin
         client_over++;
         tb_error($sformatf("weight client holds %0d read IDs at cycle %0d, at most %0d allowed",
-                           held, cycles, WeightClientIds));
+                           held, cycles, client_limit));
       end
       client_busy = busy;
     end
