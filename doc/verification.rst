@@ -19,11 +19,16 @@ Testbench
   beat and error write response and release them in the same cycle;
 * protocol checkers for AXI (stable payloads, no burst across 4 KiB, no read ID
   reused while outstanding, no write data before its address, nothing valid in
-  reset) and APB, and an interrupt monitor that follows the APB accesses to
-  IRQ_STATUS and IRQ_ENABLE and checks irq_o against IRQ_STATUS & IRQ_ENABLE;
+  reset) and APB;
+* an interrupt monitor that predicts IRQ_STATUS from the ports and checks
+  irq_o against the prediction and IRQ_ENABLE in every cycle (see below);
 * a read-ID monitor for the weight client: each case names the arrays that the
   client reads (the weight matrix, the scales and, in an aggregate-first job,
-  the biases), and a run fails when more than 16 reads of them are outstanding;
+  the biases), and a run fails when more reads of them are outstanding than
+  the 16 IDs the client may use or the fewer that RD_QUOTA allows. The biases
+  of a combine-first job are not counted, because the command unit reads them
+  under its own client 0 before the aggregate pass, so they take none of the
+  weight client's IDs;
 * an APB host and a script interpreter, so that each case is a generated
   script of register accesses, waits, resets and memory checks;
 * knobs that write ABORT a set number of cycles after the first read of an
@@ -36,6 +41,19 @@ Testbench
   which a bound checker fails the run when the corner case the case was written
   for never happened (``+BYPASS_CARRY``);
 * a cycle watchdog that ends a hung run as a failure.
+
+The interrupt monitor takes the first read after a job has ended as the fetch
+of the next descriptor, and the single-beat write at offset 0xC0 of that
+descriptor as its status record. The record's write response sets ERROR when
+the response is an error or the record carries a nonzero error code, and DONE
+otherwise. The last beat of a fetch that had an error beat sets ERROR. A set
+may appear at irq_o in any of the 8 cycles that the specification allows, and
+either level is accepted there. Outside these windows irq_o must equal the
+predicted IRQ_STATUS & IRQ_ENABLE exactly, writes to IRQ_ENABLE and IRQ_STATUS
+count from the cycle after their access phase, and irq_o must be low while
+``rst_ni`` is low. Every IRQ_STATUS read is compared with the prediction. A
+write of one that falls within a set's window leaves that bit unknown until a
+read or irq_o decides it.
 
 The top-level checker compares every unit's copy of the pass start and stop
 with the command unit's, two cycles later, so a unit clock gate that closes too
@@ -139,7 +157,8 @@ tagged ``ci``, and ``make test-all`` runs all of them.
    * - Jobs back to back, tiny jobs and idle gaps
      - ``ctrl_ring_back_to_back``, ``ctrl_tiny_jobs``, ``ctrl_idle_gaps``
    * - Interrupt mask and clear
-     - ``irq_mask``
+     - ``irq_mask``, ``irq_mask_running`` (each way a job ends, under partial
+       masks, with IRQ_ENABLE written and bits cleared while a job runs)
    * - Reset
      - ``reset_mid_traffic``, ``review_reset_first_cycle`` (reset during an
        APB access, accesses in the first cycle after reset),

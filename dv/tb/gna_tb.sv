@@ -68,6 +68,9 @@ module gna_tb;
   logic bready;
 
   int unsigned irq_rises;
+  int unsigned irq_done_sets;
+  int unsigned irq_error_sets;
+  int unsigned irq_reads_checked;
 
   // Clock
   initial begin
@@ -221,17 +224,41 @@ module gna_tb;
   );
 
   gna_tb_irq_monitor u_irq (
-      .clk_i    (clk),
-      .rst_ni   (rst_ni),
-      .irq_i    (irq),
-      .psel_i   (psel),
-      .penable_i(penable),
-      .pwrite_i (pwrite),
-      .paddr_i  (paddr),
-      .pwdata_i (pwdata),
-      .pready_i (pready),
-      .prdata_i (prdata),
-      .rises_o  (irq_rises)
+      .clk_i          (clk),
+      .rst_ni         (rst_ni),
+      .irq_i          (irq),
+      .psel_i         (psel),
+      .penable_i      (penable),
+      .pwrite_i       (pwrite),
+      .paddr_i        (paddr),
+      .pwdata_i       (pwdata),
+      .pready_i       (pready),
+      .prdata_i       (prdata),
+      .arid_i         (arid),
+      .araddr_i       (araddr),
+      .arlen_i        (arlen),
+      .arvalid_i      (arvalid),
+      .arready_i      (arready),
+      .rid_i          (rid),
+      .rresp_i        (rresp),
+      .rlast_i        (rlast),
+      .rvalid_i       (rvalid),
+      .rready_i       (rready),
+      .awaddr_i       (awaddr),
+      .awlen_i        (awlen),
+      .awvalid_i      (awvalid),
+      .awready_i      (awready),
+      .wdata_i        (wdata),
+      .wlast_i        (wlast),
+      .wvalid_i       (wvalid),
+      .wready_i       (wready),
+      .bresp_i        (bresp),
+      .bvalid_i       (bvalid),
+      .bready_i       (bready),
+      .rises_o        (irq_rises),
+      .done_sets_o    (irq_done_sets),
+      .error_sets_o   (irq_error_sets),
+      .reads_checked_o(irq_reads_checked)
   );
 
   // Port counts since the last reset or counter clear
@@ -311,18 +338,41 @@ module gna_tb;
   end
 
   // Read bursts of the weight client, told apart by the arrays they read. The weight client
-  // holds at most WeightClientIds read IDs at once.
+  // holds at most WeightClientIds read IDs at once, or fewer when RD_QUOTA allows fewer. The
+  // biases of a combine-first job are read by the command unit under its own client, so the
+  // cases do not name them.
   localparam int unsigned WeightClientIds = 16;
+  localparam logic [ApbAddrWidth-1:0] RdQuotaOffset = 12'h044;
+  localparam int unsigned WeightQuotaLsb = 16;
+  localparam int unsigned QuotaWidth = 7;
+  localparam int unsigned QuotaMax = 64;
   logic [AddrWidth-1:0] client_low[$];
   logic [AddrWidth-1:0] client_high[$];
   logic [2**AxiIdWidth-1:0] client_busy;
+  int unsigned client_limit;
   int unsigned client_peak;
   int unsigned client_over;
 
   initial begin
-    client_busy = '0;
-    client_peak = 0;
-    client_over = 0;
+    client_busy  = '0;
+    client_limit = WeightClientIds;
+    client_peak  = 0;
+    client_over  = 0;
+  end
+
+  // Read IDs that a weight quota allows, 0 counting as 1 and values above 64 as 64
+  function automatic int unsigned weight_limit(logic [QuotaWidth-1:0] quota);
+    int unsigned allowed;
+    allowed = (quota == '0) ? 1 : (quota > QuotaMax) ? QuotaMax : int'(quota);
+    return (allowed < WeightClientIds) ? allowed : WeightClientIds;
+  endfunction
+
+  // Follow RD_QUOTA from the cycle after each write, and its reset value in reset
+  always @(posedge clk) begin
+    if (rst_ni !== 1'b1) client_limit <= WeightClientIds;
+    else if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && pwrite === 1'b1 &&
+             paddr == RdQuotaOffset)
+      client_limit <= weight_limit(pwdata[WeightQuotaLsb+:QuotaWidth]);
   end
 
   function automatic bit client_address(logic [AddrWidth-1:0] address);
@@ -347,10 +397,10 @@ module gna_tb;
       if (arvalid === 1'b1 && arready === 1'b1 && client_address(araddr)) busy[arid] = 1'b1;
       held = $countones(busy);
       if (held > client_peak) client_peak = held;
-      if (held > WeightClientIds && held > $countones(client_busy)) begin
+      if (held > client_limit && held > $countones(client_busy)) begin
         client_over++;
         tb_error($sformatf("weight client holds %0d read IDs at cycle %0d, at most %0d allowed",
-                           held, cycles, WeightClientIds));
+                           held, cycles, client_limit));
       end
       client_busy = busy;
     end
@@ -984,6 +1034,8 @@ module gna_tb;
       if (client_low.size() != 0)
         $display("TB weight client held at most %0d read IDs, %0d over the limit", client_peak,
                  client_over);
+      $display("TB interrupt sets predicted %0d DONE and %0d ERROR, %0d IRQ_STATUS reads checked",
+               irq_done_sets, irq_error_sets, irq_reads_checked);
       $display("TB interrupts seen %0d, errors %0d", irq_rises, error_count);
       tb_finish();
     end
