@@ -335,7 +335,9 @@ cycles after the write response of the job's status record is accepted on the
 B channel, whether that response is OKAY or an error. A job whose descriptor
 fetch fails writes no status record, and its IRQ_STATUS.ERROR is set at most 8
 cycles after the last read beat of the descriptor is accepted. No bit is set at
-any other time.
+any other time. If the block sets a bit in the same cycle as a write of one
+clears it, the bit stays set. A read of IRQ_STATUS returns the value in its
+access cycle.
 
 Error codes and clients
 ~~~~~~~~~~~~~~~~~~~~~~~
