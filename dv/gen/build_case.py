@@ -522,6 +522,9 @@ class CaseBuilder:
             elif op == "slow_read":
                 self.step_slow_read(step)
             elif op == "ctrl":
+                if state["batch"] is not None and number(step["value"]) & CTRL_CLEAR_COUNTERS:
+                    # The counters of the batch would no longer cover its jobs
+                    raise CaseError("CLEAR_COUNTERS inside batch %s" % state["batch"]["label"])
                 s.comment("write CTRL %#x" % number(step["value"]))
                 s.apb_write(REG["CTRL"], number(step["value"]))
             elif op == "expect":
@@ -579,7 +582,8 @@ class CaseBuilder:
         if state["batch"] is None:
             label = step.get("label", "b%d" % len(self.batches))
             state["batch"] = {"label": label, "jobs": [], "outcomes": [], "clean": True,
-                              "array_tiles": 0, "tiles": 0, "timeout": 0}
+                              "array_tiles": 0, "array_exact": True, "mac_cycles": 0,
+                              "tiles": 0, "timeout": 0}
             s.comment("batch %s" % label)
             self.count_weight_range(label, planned)
             enable = CTRL_ENABLE if step.get("enable", True) else 0
@@ -694,6 +698,9 @@ class CaseBuilder:
             ring.head = (slot + 1) % ring.size
             batch = state["batch"]
             batch["outcomes"].append(self.describe(outcome))
+            batch["array_tiles"] += outcome.array_tiles
+            batch["array_exact"] = batch["array_exact"] and outcome.array_exact
+            batch["mac_cycles"] += outcome.mac_cycles
             if outcome.error:
                 state["halted"] = True
                 state["irq"] |= 2
@@ -703,7 +710,6 @@ class CaseBuilder:
             else:
                 state["irq"] |= 1
                 self.track_irq(state)
-                batch["array_tiles"] += outcome.array_tiles
                 batch["tiles"] += outcome.tiles
             if single or abort is not None or reset is not None:
                 break
@@ -714,7 +720,7 @@ class CaseBuilder:
         return {"job": outcome.name, "slot": outcome.ring_index, "code": outcome.code,
                 "client": outcome.client, "address": "%#x" % outcome.address,
                 "tiles": outcome.tiles, "status_written": outcome.status_written,
-                "array_tiles": outcome.array_tiles}
+                "array_tiles": outcome.array_tiles, "array_exact": outcome.array_exact}
 
     def step_wait(self, step, state):
         s = self.script
@@ -1010,7 +1016,8 @@ class CaseBuilder:
             # Pending jobs resume at once, so they form a new batch
             label = step.get("label", "b%d" % len(self.batches))
             state["batch"] = {"label": label, "jobs": [p[0] for p in state["pending"]],
-                              "outcomes": [], "clean": True, "array_tiles": 0, "tiles": 0,
+                              "outcomes": [], "clean": True, "array_tiles": 0,
+                              "array_exact": True, "mac_cycles": 0, "tiles": 0,
                               "timeout": sum(self.jobs[p[0]]["estimate"]
                                              for p in state["pending"])}
             # Clear the counters while the ring is still halted, so no traffic is missed

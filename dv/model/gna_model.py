@@ -105,6 +105,16 @@ def column_blocks(d_out):
     return (d_out + 31) // 32
 
 
+def array_tiles(desc, cfg, tiles=None):
+    """32x32 tiles of the array in a pass, or in its first tiles: every vertex group of up
+    to 32 rows once for each column block, partial groups and blocks included. The
+    aggregate pass of a combine-first job bypasses the array."""
+    if cfg.combine == "bypass":
+        return 0
+    count = cfg.count if tiles is None else min(cfg.count, tiles * cfg.tile)
+    return (count + 31) // 32 * column_blocks(desc.d_out)
+
+
 def floor_beat(addr):
     return addr - addr % BEAT
 
@@ -793,6 +803,8 @@ class Outcome:
         self.tiles = 0
         self.status_written = True
         self.array_tiles = 0
+        self.array_exact = True
+        self.mac_cycles = 0
         self.passes = []
 
     @property
@@ -972,9 +984,9 @@ class GnaModel:
         if len(distinct) > 1:
             raise Unpredictable("several errors in one job: %s" % sorted(distinct))
 
-        outcome.array_tiles = sum((cfg.count + 31) // 32 * column_blocks(desc.d_out)
-                                  for cfg in passes if cfg.combine != "bypass")
         if not errors:
+            outcome.array_tiles = sum(array_tiles(desc, cfg) for cfg in passes)
+            outcome.mac_cycles = desc.d_in * outcome.array_tiles
             for cfg, _, _, out in results:
                 self._write_pass(cfg, out, range(cfg.tiles))
             outcome.tiles = sum(cfg.tiles for cfg in passes)
@@ -1003,6 +1015,15 @@ class GnaModel:
         outcome.address = error["address"]
         error_pass = error["pass"]
         first_pass = min(e["first_pass"] for e in errors)
+
+        # How far the array got before the stop is left to timing, so count every tile it
+        # may have started. An aggregation error keeps its tile and the later ones from the
+        # combination engine.
+        stop_tiles = error["tile"] if error["stage"] == "agg" else None
+        outcome.array_tiles = sum(array_tiles(desc, cfg, stop_tiles if cfg.index == error_pass
+                                              else None)
+                                  for cfg in passes if cfg.index <= error_pass)
+        outcome.array_exact = False
         tiles_known = True
         for cfg, _, _, out in results:
             p = cfg.index

@@ -418,6 +418,7 @@ def check_fault_rules():
     clean = builder.memory.copy()
     good = gm.GnaModel(clean).run(addr, slot)
     assert good.code == 0 and good.tiles == 3
+    assert (good.array_tiles, good.array_exact, good.mac_cycles) == (10, True, 10 * 1024)
     desc = gm.GnaModel(builder.memory).fetch(addr)
     passes, results, scratch = gm.GnaModel(builder.memory).compute(desc)
     reads, writes = gm.job_accesses(scratch, desc, addr, passes, [r[1] for r in results])
@@ -458,6 +459,7 @@ def check_fault_rules():
     assert (outcome.code, outcome.client, outcome.address) == (1, 2, beat)
     assert outcome.tiles is None
     assert [rows_state(memory, t) for t in range(3)] == [{"unknown"}, {"unchanged"}, {"unchanged"}]
+    assert (outcome.array_tiles, outcome.array_exact) == (4, False)
 
     # Weight read error: the first tile may be partly written, later ones never
     memory = builder.memory.copy()
@@ -465,6 +467,7 @@ def check_fault_rules():
     outcome = gm.GnaModel(memory).run(addr, slot, [gm.Fault("rd", beat, beat, 3)])
     assert (outcome.code, outcome.client, outcome.tiles) == (2, 3, 0)
     assert [rows_state(memory, t) for t in range(3)] == [{"unknown"}, {"unchanged"}, {"unchanged"}]
+    assert (outcome.array_tiles, outcome.array_exact) == (10, False)
 
     # Write error on a row of tile 1: earlier tiles complete, the rest unknown
     memory = builder.memory.copy()
@@ -472,6 +475,7 @@ def check_fault_rules():
     outcome = gm.GnaModel(memory).run(addr, slot, [gm.Fault("wr", beat, beat, 2)])
     assert (outcome.code, outcome.client, outcome.address) == (3, 4, beat)
     assert [rows_state(memory, t) for t in range(3)] == [{"complete"}, {"unknown"}, {"unknown"}]
+    assert (outcome.array_tiles, outcome.array_exact) == (10, False)
 
     # Status write error: outputs complete, no record
     memory = builder.memory.copy()
@@ -480,6 +484,11 @@ def check_fault_rules():
     assert not outcome.status_written
     assert [rows_state(memory, t) for t in range(3)] == [{"complete"}] * 3
     assert not memory.region_at(addr).written.any()
+    assert (outcome.array_tiles, outcome.array_exact) == (10, True)
+
+    # Host abort: every tile of the pass may have been started
+    outcome = gm.GnaModel(builder.memory.copy()).run(addr, slot, abort=gm.PASS_MAIN)
+    assert (outcome.code, outcome.array_tiles, outcome.array_exact) == (8, 10, False)
 
     # Read and write errors in one cycle: the read error is kept, the write error ignored
     memory = builder.memory.copy()
@@ -492,6 +501,7 @@ def check_fault_rules():
     assert outcome.status_written and outcome.tiles is None
     assert [rows_state(memory, t) for t in range(3)] == [{"unknown"}, {"unknown"},
                                                          {"unchanged"}]
+    assert (outcome.array_tiles, outcome.array_exact) == (8, False)
 
     # Two errors left to timing, or a pair the block cannot issue, are refused
     later_write = first("out_row", 2, "writes")
@@ -517,6 +527,38 @@ def check_fault_rules():
           "a read error wins over a write error of the same cycle")
 
 
+def check_array_tiles():
+    """32x32 tiles of the array-enable limit: partial groups and column blocks count whole,
+    and only the transform pass of a combine-first job passes through the array."""
+    with tempfile.TemporaryDirectory() as folder:
+        for order, d_out, d_in, tiles in (("aggregate_first", 48, 80, 2),
+                                          ("aggregate_first", 16, 4096, 1),
+                                          ("combine_first", 48, 80, 4),
+                                          ("combine_first", 96, 1024, 6)):
+            case = small_case(order, "sum", True, False, False, False, False, 40,
+                              d=d_in, d_out=d_out)
+            builder = CaseBuilder(case, folder)
+            builder.build()
+            batch = builder.batches[0]
+            assert (batch["array_tiles"], batch["array_exact"]) == (tiles, True), (order, d_out)
+            assert batch["mac_cycles"] == d_in * tiles
+
+            # Stopped in either pass, the whole transform pass counts
+            if order != "combine_first":
+                continue
+            builder = CaseBuilder(case, folder)
+            builder.build_graph("g", case["graphs"]["g"])
+            builder.build_features("x", case["features"]["x"])
+            builder.build_job("a", case["jobs"]["a"])
+            plan, _ = builder.plan()
+            _, slot, addr = plan[0][0]
+            for during in (gm.PASS_TRANSFORM, gm.PASS_AGGREGATE):
+                outcome = gm.GnaModel(builder.memory.copy()).run(addr, slot, abort=during)
+                assert (outcome.array_tiles, outcome.array_exact) == (tiles, False)
+    print("array tiles: vertex groups times column blocks, partial ones whole, the "
+          "transform pass only")
+
+
 def main():
     check_helpers()
     check_sampler()
@@ -524,6 +566,7 @@ def main():
     check_jobs_against_reference()
     check_errors()
     check_fault_rules()
+    check_array_tiles()
     print("model self-checks passed")
 
 
