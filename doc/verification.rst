@@ -54,6 +54,20 @@ test command). ``dv/gen/`` builds graphs (uniform, power law, the dataset
 shapes, explicit), features with zero blocks and their bitmaps, memory layouts,
 descriptors, scripts and expected images.
 
+Array enable
+------------
+
+The test runner checks the array-enable limit after every batch of jobs, because
+the counters are cleared when a batch starts and read when it ends. A case fails
+when ARRAY_CYCLES exceeds MAC_CYCLES plus 64 for each 32x32 tile that the
+reference model counts, a tile being one vertex group of up to 32 rows in one
+column block of a main or transform pass, partial ones included (the aggregate
+pass of a combine-first job bypasses the array, and the TILES counter counts
+whole output rows instead). For a job stopped by an error or abort the count
+includes every tile that the array may have started, which after an aggregation
+error leaves out the failing tile and those after it, and a batch ended by a
+block reset is not checked because the reset clears the counters.
+
 Unit testbenches
 ----------------
 
@@ -77,7 +91,10 @@ Test plan
 ---------
 
 Cases are the JSON files in ``dv/tests/cases/``. ``make test`` runs those
-tagged ``ci``, and ``make test-all`` runs all of them.
+tagged ``ci``, and ``make test-all`` runs all of them. A case listed in
+``dv/tests/known_issues.txt`` still runs, and its failure is reported without
+failing the run. An entry marked ``[limit]`` covers the array-enable limit
+alone, so the case fails on any other problem.
 
 .. list-table::
    :header-rows: 1

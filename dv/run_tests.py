@@ -29,6 +29,8 @@ TBCOUNT_KEYS = ("rd_busy", "rd_beats", "wr_beats", "range_beats", "range_first",
 
 
 def load_known():
+    """Known issues by case name. An entry marked [limit] covers only the array-enable
+    limit, so the case still fails on any other problem."""
     known = {}
     if os.path.exists(KNOWN):
         with open(KNOWN) as handle:
@@ -37,8 +39,21 @@ def load_known():
                 if not line or line.startswith("#"):
                     continue
                 name, _, reason = line.partition(" ")
-                known[name] = reason.strip() or "no reason given"
+                reason = reason.strip()
+                scope = None
+                if reason.startswith("[limit]"):
+                    scope = "limit"
+                    reason = reason[len("[limit]"):].strip()
+                known[name] = (scope, reason or "no reason given")
     return known
+
+
+def is_known(result, known):
+    """Whether a failed case is covered by its known-issue entry."""
+    if result["name"] not in known:
+        return False
+    scope, _ = known[result["name"]]
+    return scope is None or result.get("limit_only", False)
 
 
 def load_cases():
@@ -146,7 +161,6 @@ def evaluate_target(target, perf, manifest, counts):
     """Return (met, text) for one performance target."""
     figure = target["figure"]
     label = target["batch"]
-    batches = manifest["batches"]
 
     def counter(name, which=label):
         key = "%s.%s" % (which, name)
@@ -171,13 +185,6 @@ def evaluate_target(target, perf, manifest, counts):
         value = ratio(counter("RD_BYTES_GATHER"), counter("RD_BYTES_GATHER", reference))
         extra = " (%d of %d bytes)" % (counter("RD_BYTES_GATHER"),
                                         counter("RD_BYTES_GATHER", reference))
-    elif figure == "array_enable":
-        tiles = [b for b in batches if b["label"] == label][0]["array_tiles"]
-        array, mac = counter("ARRAY_CYCLES"), counter("MAC_CYCLES")
-        limit = mac + 64 * tiles
-        met = array <= limit
-        return met, "array enable: ARRAY_CYCLES %d, limit MAC_CYCLES %d + 64 x %d tiles = %d" % (
-            array, mac, tiles, limit)
     else:
         raise ValueError("unknown figure %s" % figure)
     met = True
@@ -191,6 +198,30 @@ def evaluate_target(target, perf, manifest, counts):
     text = "%s of %s: %.1f%%%s" % (figure.replace("_", " "), label, 100 * value, extra)
     if bounds:
         text += ", target %s" % " and ".join(bounds)
+    return met, text
+
+
+def array_enable(batch, perf):
+    """Return (met, text) for the array-enable limit of a batch, MAC_CYCLES plus 64 for
+    each 32x32 tile that the model counts. A batch with a stopped job gets the most tiles
+    that the job may have started."""
+    label = batch["label"]
+    array = perf.get(label + ".ARRAY_CYCLES")
+    mac = perf.get(label + ".MAC_CYCLES")
+    if array is None or mac is None:
+        raise KeyError("missing PERF lines for %s" % label)
+    tiles = batch["array_tiles"]
+    limit = mac + 64 * tiles
+    count = "%d tile%s" % (tiles, "" if tiles == 1 else "s")
+    if batch["array_exact"]:
+        count += " (D_IN x tiles %d)" % batch["mac_cycles"]
+    else:
+        count = "at most %s (a job stopped)" % count
+    met = array <= limit
+    text = "array enable of %s: ARRAY_CYCLES %d, MAC_CYCLES %d, %s, limit %d" % (
+        label, array, mac, count, limit)
+    if not met:
+        text += ", %d over" % (array - limit)
     return met, text
 
 
@@ -306,6 +337,8 @@ def run_case(name, case, args):
     for batch in manifest["batches"]:
         label = batch["label"]
         if batch.get("reset"):
+            result["notes"].append("array enable of %s not checked: the block reset clears "
+                                   "the counters" % label)
             continue
         agg = perf.get(label + ".AGG_CYCLES")
         comb = perf.get(label + ".COMB_CYCLES")
@@ -317,6 +350,14 @@ def run_case(name, case, args):
             label, agg, comb))
         if batch["clean"] and passed:
             problems += cross_check(batch, perf, counts_by_label)
+        try:
+            met, text = array_enable(batch, perf)
+        except KeyError as error:
+            problems.append("array enable of %s cannot be computed: %s" % (label, error))
+            continue
+        result["notes"].append("%s: %s" % ("limit met" if met else "LIMIT EXCEEDED", text))
+        if not met:
+            problems.append("limit exceeded: %s" % text)
     for target in manifest["targets"]:
         try:
             met, text = evaluate_target(target, perf, manifest, counts_by_label)
@@ -330,6 +371,7 @@ def run_case(name, case, args):
             problems.append("target missed: %s" % text)
     if problems:
         result["reason"] = "; ".join(problems)
+        result["limit_only"] = all(p.startswith("limit exceeded: ") for p in problems)
     else:
         result["status"] = "PASS"
     result["seconds"] = time.time() - started
@@ -394,7 +436,7 @@ def main():
         nonlocal done
         done += 1
         status = result["status"]
-        if status == "FAIL" and result["name"] in known:
+        if status == "FAIL" and is_known(result, known):
             status = "KNOWN"
         elif status == "PASS" and result["name"] in known:
             status = "PASS (listed as a known issue)"
@@ -407,7 +449,10 @@ def main():
         if result["reason"]:
             print("        reason: %s" % result["reason"])
         if status == "KNOWN":
-            print("        known issue: %s" % known[result["name"]])
+            print("        known issue: %s" % known[result["name"]][1])
+        elif status == "FAIL" and result["name"] in known:
+            print("        known issue covers only the array-enable limit: %s" %
+                  known[result["name"]][1])
         results.append(result)
 
     print("running %d cases%s" % (len(names), "" if args.no_model_check
@@ -431,8 +476,8 @@ def main():
         return 1 if failed else 0
     passed = sum(1 for r in results if r["status"] == "PASS")
     failed = len(results) - passed
-    unexpected = [r for r in results if r["status"] != "PASS" and r["name"] not in known]
-    known_failed = [r for r in results if r["status"] != "PASS" and r["name"] in known]
+    unexpected = [r for r in results if r["status"] != "PASS" and not is_known(r, known)]
+    known_failed = [r for r in results if r["status"] != "PASS" and is_known(r, known)]
     if known_failed:
         print("known issues: %s" % ", ".join(r["name"] for r in known_failed))
     if unexpected:
