@@ -114,7 +114,8 @@ alone, so the case fails on any other problem.
        (outputs, intermediates and bitmaps across 1 MiB boundaries, so that the
        combination scheduler's and the bypass's halved address adds carry)
    * - Weight streaming and combination back-pressure
-     - ``weights_stream``, ``weights_stall``, ``cov_comb_bound``,
+     - ``weights_stream``, ``weights_stall``, ``weights_throttled`` (weight
+       reads held to one read ID in both job orders), ``cov_comb_bound``,
        ``cov_comb_backlog``, ``review_weight_pages_quota``,
        ``review_weight_land_full``, ``review_skew_weight_waits``
    * - Disperse mode and the split slot table
@@ -140,7 +141,9 @@ alone, so the case fails on any other problem.
        ``err_abort``, ``err_collision`` (a read and a write error in one
        cycle), ``cov_abort_sweep``, ``review_ring_error_*``,
        ``review_weight_abort_full``, ``review_weight_abort_landed``,
-       ``review_abort_writeback_full``
+       ``review_abort_writeback_full``, ``weights_error_wait`` and
+       ``weights_abort_wait`` (an error response and an abort while the array
+       waits for weights in the middle of a vertex group)
    * - Pass start, stop and abort timing
      - ``ctrl_abort_fetch``, ``ctrl_abort_pass``, ``ctrl_abort_combine_first``,
        ``ctrl_abort_after_error``, ``ctrl_enable_abort``

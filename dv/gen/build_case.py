@@ -663,6 +663,12 @@ class CaseBuilder:
                        and (pass_index is None or a.pass_index == pass_index)
                        for a in accesses):
                     candidates.append(beat)
+            if "page_at" in spec:
+                beat = self.page_beat(name, array, spec["page_at"])
+                if beat not in candidates:
+                    raise CaseError("beat %#x of %s cannot carry a fault of job %s" % (
+                        beat, array, name))
+                candidates = [beat]
             pick = spec.get("pick", "random")
             if pick == "first":
                 order = range(len(candidates))
@@ -930,6 +936,16 @@ class CaseBuilder:
         field, size = sizes[array]
         return fields[field], fields[field] + size - 1
 
+    def page_beat(self, name, array, offset):
+        """First beat of the first 4 KiB page at or after a byte offset into an input array of
+        a job. A read burst always starts there, as no burst crosses a page boundary."""
+        low, high = self.array_range(name, array)
+        beat = (low + offset + 4095) // 4096 * 4096
+        if beat > high:
+            raise CaseError("no page starts in %s of job %s after offset %d" % (array, name,
+                                                                              offset))
+        return beat
+
     def step_abort_after_read(self, step, state):
         """ABORT a set number of cycles after the job's first read of an array. With strict
         set, no read data of the aborted pass can have returned by then, so none of its
@@ -940,6 +956,8 @@ class CaseBuilder:
         if step["read"] == "data":
             # Every input array lies below the ring
             low, high = 0, state["ring"].base - 1
+        elif "page_at" in step:
+            low = high = self.page_beat(name, step["read"], step["page_at"])
         else:
             low, high = self.array_range(name, step["read"], desc_addr)
         during = PASS_CODES[step.get("pass", "main")]
@@ -968,10 +986,13 @@ class CaseBuilder:
 
     def step_slow_read(self, step):
         """Hold the next read burst that covers one beat of an array for a long latency."""
-        low, _ = self.array_range(step["job"], step["array"])
-        low = (low + step.get("offset", 0)) // 64 * 64
-        self.script.comment("next read of %s at offset %d takes %d cycles" % (
-            step["array"], step.get("offset", 0), step["cycles"]))
+        if "page_at" in step:
+            low = self.page_beat(step["job"], step["array"], step["page_at"])
+        else:
+            low, _ = self.array_range(step["job"], step["array"])
+            low = (low + step.get("offset", 0)) // 64 * 64
+        self.script.comment("next read of %s at %#x takes %d cycles" % (
+            step["array"], low, step["cycles"]))
         self.script.add("slow_read", "%010x" % low, "%010x" % (low + 63), step["cycles"])
         self.slow_armed = True
 
