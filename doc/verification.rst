@@ -75,6 +75,20 @@ test command). ``dv/gen/`` builds graphs (uniform, power law, the dataset
 shapes, explicit), features with zero blocks and their bitmaps, memory layouts,
 descriptors, scripts and expected images.
 
+Array enable
+------------
+
+The test runner checks the array-enable limit after every batch of jobs, because
+the counters are cleared when a batch starts and read when it ends. A case fails
+when ARRAY_CYCLES exceeds MAC_CYCLES plus 64 for each 32x32 tile that the
+reference model counts, a tile being one vertex group of up to 32 rows in one
+column block of a main or transform pass, partial ones included (the aggregate
+pass of a combine-first job bypasses the array, and the TILES counter counts
+whole output rows instead). For a job stopped by an error or abort the count
+includes every tile that the array may have started, which after an aggregation
+error leaves out the failing tile and those after it, and a batch ended by a
+block reset is not checked because the reset clears the counters.
+
 Unit testbenches
 ----------------
 
@@ -98,7 +112,10 @@ Test plan
 ---------
 
 Cases are the JSON files in ``dv/tests/cases/``. ``make test`` runs those
-tagged ``ci``, and ``make test-all`` runs all of them.
+tagged ``ci``, and ``make test-all`` runs all of them. A case listed in
+``dv/tests/known_issues.txt`` still runs, and its failure is reported without
+failing the run. An entry marked ``[limit]`` covers the array-enable limit
+alone, so the case fails on any other problem.
 
 .. list-table::
    :header-rows: 1
@@ -121,7 +138,8 @@ tagged ``ci``, and ``make test-all`` runs all of them.
        between its halves into the next partial product, the high half alone
        and the finished product)
    * - Weight streaming and combination back-pressure
-     - ``weights_stream``, ``weights_stall``, ``cov_comb_bound``,
+     - ``weights_stream``, ``weights_stall``, ``weights_throttled`` (weight
+       reads held to one read ID in both job orders), ``cov_comb_bound``,
        ``cov_comb_backlog``, ``review_weight_pages_quota``,
        ``review_weight_land_full``, ``review_skew_weight_waits``
    * - Disperse mode and the split slot table
@@ -147,7 +165,9 @@ tagged ``ci``, and ``make test-all`` runs all of them.
        ``err_abort``, ``err_collision`` (a read and a write error in one
        cycle), ``cov_abort_sweep``, ``review_ring_error_*``,
        ``review_weight_abort_full``, ``review_weight_abort_landed``,
-       ``review_abort_writeback_full``
+       ``review_abort_writeback_full``, ``weights_error_wait`` and
+       ``weights_abort_wait`` (an error response and an abort while the array
+       waits for weights in the middle of a vertex group)
    * - Pass start, stop and abort timing
      - ``ctrl_abort_fetch``, ``ctrl_abort_pass``, ``ctrl_abort_combine_first``,
        ``ctrl_abort_after_error``, ``ctrl_enable_abort``

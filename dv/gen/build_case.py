@@ -522,6 +522,9 @@ class CaseBuilder:
             elif op == "slow_read":
                 self.step_slow_read(step)
             elif op == "ctrl":
+                if state["batch"] is not None and number(step["value"]) & CTRL_CLEAR_COUNTERS:
+                    # The counters of the batch would no longer cover its jobs
+                    raise CaseError("CLEAR_COUNTERS inside batch %s" % state["batch"]["label"])
                 s.comment("write CTRL %#x" % number(step["value"]))
                 s.apb_write(REG["CTRL"], number(step["value"]))
             elif op == "expect":
@@ -579,7 +582,8 @@ class CaseBuilder:
         if state["batch"] is None:
             label = step.get("label", "b%d" % len(self.batches))
             state["batch"] = {"label": label, "jobs": [], "outcomes": [], "clean": True,
-                              "array_tiles": 0, "tiles": 0, "timeout": 0}
+                              "array_tiles": 0, "array_exact": True, "mac_cycles": 0,
+                              "tiles": 0, "timeout": 0}
             s.comment("batch %s" % label)
             self.count_weight_range(label, planned)
             enable = CTRL_ENABLE if step.get("enable", True) else 0
@@ -659,6 +663,12 @@ class CaseBuilder:
                        and (pass_index is None or a.pass_index == pass_index)
                        for a in accesses):
                     candidates.append(beat)
+            if "page_at" in spec:
+                beat = self.page_beat(name, array, spec["page_at"])
+                if beat not in candidates:
+                    raise CaseError("beat %#x of %s cannot carry a fault of job %s" % (
+                        beat, array, name))
+                candidates = [beat]
             pick = spec.get("pick", "random")
             if pick == "first":
                 order = range(len(candidates))
@@ -694,6 +704,9 @@ class CaseBuilder:
             ring.head = (slot + 1) % ring.size
             batch = state["batch"]
             batch["outcomes"].append(self.describe(outcome))
+            batch["array_tiles"] += outcome.array_tiles
+            batch["array_exact"] = batch["array_exact"] and outcome.array_exact
+            batch["mac_cycles"] += outcome.mac_cycles
             if outcome.error:
                 state["halted"] = True
                 state["irq"] |= 2
@@ -703,7 +716,6 @@ class CaseBuilder:
             else:
                 state["irq"] |= 1
                 self.track_irq(state)
-                batch["array_tiles"] += outcome.array_tiles
                 batch["tiles"] += outcome.tiles
             if single or abort is not None or reset is not None:
                 break
@@ -714,7 +726,7 @@ class CaseBuilder:
         return {"job": outcome.name, "slot": outcome.ring_index, "code": outcome.code,
                 "client": outcome.client, "address": "%#x" % outcome.address,
                 "tiles": outcome.tiles, "status_written": outcome.status_written,
-                "array_tiles": outcome.array_tiles}
+                "array_tiles": outcome.array_tiles, "array_exact": outcome.array_exact}
 
     def step_wait(self, step, state):
         s = self.script
@@ -924,6 +936,16 @@ class CaseBuilder:
         field, size = sizes[array]
         return fields[field], fields[field] + size - 1
 
+    def page_beat(self, name, array, offset):
+        """First beat of the first 4 KiB page at or after a byte offset into an input array of
+        a job. A read burst always starts there, as no burst crosses a page boundary."""
+        low, high = self.array_range(name, array)
+        beat = (low + offset + 4095) // 4096 * 4096
+        if beat > high:
+            raise CaseError("no page starts in %s of job %s after offset %d" % (array, name,
+                                                                              offset))
+        return beat
+
     def step_abort_after_read(self, step, state):
         """ABORT a set number of cycles after the job's first read of an array. With strict
         set, no read data of the aborted pass can have returned by then, so none of its
@@ -934,6 +956,8 @@ class CaseBuilder:
         if step["read"] == "data":
             # Every input array lies below the ring
             low, high = 0, state["ring"].base - 1
+        elif "page_at" in step:
+            low = high = self.page_beat(name, step["read"], step["page_at"])
         else:
             low, high = self.array_range(name, step["read"], desc_addr)
         during = PASS_CODES[step.get("pass", "main")]
@@ -962,10 +986,13 @@ class CaseBuilder:
 
     def step_slow_read(self, step):
         """Hold the next read burst that covers one beat of an array for a long latency."""
-        low, _ = self.array_range(step["job"], step["array"])
-        low = (low + step.get("offset", 0)) // 64 * 64
-        self.script.comment("next read of %s at offset %d takes %d cycles" % (
-            step["array"], step.get("offset", 0), step["cycles"]))
+        if "page_at" in step:
+            low = self.page_beat(step["job"], step["array"], step["page_at"])
+        else:
+            low, _ = self.array_range(step["job"], step["array"])
+            low = (low + step.get("offset", 0)) // 64 * 64
+        self.script.comment("next read of %s at %#x takes %d cycles" % (
+            step["array"], low, step["cycles"]))
         self.script.add("slow_read", "%010x" % low, "%010x" % (low + 63), step["cycles"])
         self.slow_armed = True
 
@@ -1029,7 +1056,8 @@ class CaseBuilder:
             # Pending jobs resume at once, so they form a new batch
             label = step.get("label", "b%d" % len(self.batches))
             state["batch"] = {"label": label, "jobs": [p[0] for p in state["pending"]],
-                              "outcomes": [], "clean": True, "array_tiles": 0, "tiles": 0,
+                              "outcomes": [], "clean": True, "array_tiles": 0,
+                              "array_exact": True, "mac_cycles": 0, "tiles": 0,
                               "timeout": sum(self.jobs[p[0]]["estimate"]
                                              for p in state["pending"])}
             # Clear the counters while the ring is still halted, so no traffic is missed
