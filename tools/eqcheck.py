@@ -35,6 +35,13 @@ def parse_args():
         help="netlist to prove, {unit} stands for the unit",
     )
     parser.add_argument("--stages", required=True, help="stages of synthesis, {unit} stands for the unit")
+    parser.add_argument(
+        "--blackbox",
+        action="append",
+        default=[],
+        metavar="UNIT=MODULE",
+        help="module that the reference and netlist of the unit keep as a black box, compared at its pins",
+    )
     parser.add_argument("--clock", action="append", required=True)
     parser.add_argument("--wall", type=int, default=3600, help="wall-clock budget of one proof in s")
     parser.add_argument("--memory", type=int, default=8, help="memory budget of one proof in GB")
@@ -61,6 +68,11 @@ def write_reference(args, unit, folder):
         command += ["--lib", lib]
     for define in args.define:
         command += ["-D", define]
+    # Name the boxes by their parameters, as synthesis does
+    for module in args.boxes.get(unit, []):
+        command += ["--blackbox", module]
+    if unit in args.boxes:
+        command.append("--boxes-by-parameters")
     command += ["-f", args.files]
     with open(os.path.join(folder, "ref.log"), "w") as ref_log:
         status = subprocess.run(command, stdout=ref_log, stderr=subprocess.STDOUT).returncode
@@ -69,9 +81,12 @@ def write_reference(args, unit, folder):
 
     # Report what the reference leaves open; the job still lets no x pass
     kinds = {}
+    boxes = set()
     with open(os.path.join(folder, "findings.txt")) as findings:
         for line in findings:
             kind = line.split(" ", 1)[0]
+            if kind == "box":
+                boxes.add(line.split()[1])
             if kind in ("wire", "memory", "module", "file", "box"):
                 continue
             kinds.setdefault(kind, []).append(line.strip())
@@ -79,6 +94,11 @@ def write_reference(args, unit, folder):
         return "reference stopped: " + "; ".join(kinds["stop"])
     for kind, lines in sorted(kinds.items()):
         log(f"{unit}: reference finding {kind}: {len(lines)}, first {lines[0]}")
+
+    # Refuse a black box that the unit does not hold, since the list is stale
+    absent = [module for module in args.boxes.get(unit, []) if module not in boxes]
+    if absent:
+        return "black boxes not in the design: " + " ".join(absent)
     return None
 
 
@@ -176,11 +196,18 @@ def main():
         if not path:
             sys.exit(f"eqcheck: expected KIND=PATH, got {item}")
         kinds.append((kind, path))
+    args.boxes = {}
+    for item in args.blackbox:
+        unit, _, module = item.partition("=")
+        if not module or unit not in args.units:
+            sys.exit(f"eqcheck: expected UNIT=MODULE with a unit of --units, got {item}")
+        args.boxes.setdefault(unit, []).append(module)
 
     rows = []
     for unit in args.units:
         reference = os.path.join(args.out, unit, "ref")
-        log(f"{unit}: writing the reference in {reference}")
+        boxes = " ".join(args.boxes.get(unit, []))
+        log(f"{unit}: writing the reference in {reference}" + (f", black boxes {boxes}" if boxes else ""))
         failure = write_reference(args, unit, reference)
         for kind, pattern in kinds:
             netlist = pattern.format(unit=unit)

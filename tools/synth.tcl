@@ -94,6 +94,11 @@ foreach define [lsort -unique $defines] {
 foreach module $opt(blackboxes) {
   lappend read_args -blackbox $module
 }
+# Name each black box by its parameters, since eqcheck refuses a netlist with
+# parameters on an instance
+if {[llength $opt(blackboxes)] > 0} {
+  lappend read_args -boxes_by_parameters
+}
 read_rtl {*}$read_args {*}$sources
 if {[lsearch -exact $opt(units) $opt(top)] < 0} {
   foreach unit $opt(units) {

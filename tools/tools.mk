@@ -78,8 +78,9 @@ EQ_CLOCKS ?= clk_i
 EQ_THREADS ?= 2
 EQ_WALL ?= 3600
 EQ_MEMORY ?= 8
-# $(call eq_run,WORK,UNITS,KIND=NETLIST ..,STAGES), with {unit} in the paths
+# $(call eq_run,WORK,UNITS,KIND=NETLIST ..,STAGES[,UNIT=BLACKBOX ..]), with {unit} in the paths
 eq_run = $(PYTHON) tools/eqcheck.py --out $(1) --units $(2) $(addprefix --netlist ,$(3)) --stages $(4) \
+  $(addprefix --blackbox ,$(5)) \
   --files $(SYNTH_FILES) --define GNA_ASAP7 --libs $(SYNTH_SLOW_LIBS) --macro-libs $(SYNTH_MACRO_LIBS) \
   $(addprefix --clock ,$(EQ_CLOCKS)) --threads $(EQ_THREADS) --wall $(EQ_WALL) --memory $(EQ_MEMORY) \
   --checker $(EQ_TOOL) --synthesis $(SYNTH_TOOL)
