@@ -159,6 +159,31 @@ $(EQ_DIR)/synth/%/stages/hints.lec: $(EQ_SOURCES)
 eqcheck: $(foreach unit,$(EQ_UNITS),$(EQ_DIR)/synth/$(unit)/stages/hints.lec)
 	$(call eq_run,$(EQ_DIR),$(EQ_UNITS),$(EQ_NETLISTS),$(EQ_DIR)/synth/{unit}/stages)
 
+# Equivalence of the glue of gna_simd, gna_comb and gna_top: the clock gates,
+# the copies of the pass control and the wiring between modules. Each top is
+# synthesized with the modules of EQ_BOXES_<top> as black boxes, and the
+# synthesized netlist is proved equal to the RTL with the boxes compared at
+# their pins, see tools/README.rst. The glue has no layout of its own.
+EQ_GLUE_DIR := $(BUILD)/eq-glue
+EQ_GLUE_TOPS ?= gna_simd gna_comb gna_top
+EQ_GLUE_WALL ?= 1800
+EQ_BOXES_gna_simd := gna_simd_core gna_simd_merge gna_simd_final gna_simd_bias
+EQ_BOXES_gna_comb := gna_comb_loader gna_comb_wbuf gna_comb_param gna_comb_fetch gna_comb_sched \
+  gna_comb_skew gna_comb_array gna_comb_lane gna_comb_deskew gna_comb_bypass gna_comb_out
+EQ_BOXES_gna_top := gna_cmd gna_mem gna_edge gna_sched gna_gather gna_simd gna_abc gna_comb
+EQ_GLUE_BOXES = $(foreach top,$(EQ_GLUE_TOPS),$(addprefix $(top)=,$(EQ_BOXES_$(top))))
+
+.PHONY: eqcheck-glue
+
+$(EQ_GLUE_DIR)/synth/%/stages/hints.lec: $(EQ_SOURCES) Makefile
+	rm -rf $(EQ_GLUE_DIR)/synth/$*
+	$(MAKE) --no-print-directory synth SYNTH_TOPS=$* SYNTH_UNITS=$* SYNTH_DIR=$(EQ_GLUE_DIR)/synth \
+	  SYNTH_STAGES=yes "SYNTH_BLACKBOXES=$(EQ_BOXES_$*)"
+
+eqcheck-glue: EQ_WALL = $(EQ_GLUE_WALL)
+eqcheck-glue: $(foreach top,$(EQ_GLUE_TOPS),$(EQ_GLUE_DIR)/synth/$(top)/stages/hints.lec)
+	$(call eq_run,$(EQ_GLUE_DIR),$(EQ_GLUE_TOPS),synthesized=$(EQ_GLUE_DIR)/synth/{unit}/{unit}.v,$(EQ_GLUE_DIR)/synth/{unit}/stages,$(EQ_GLUE_BOXES))
+
 # Line and branch coverage of every case in a Verilator build, see dv/coverage/
 COV_DIR := $(BUILD)/cov
 COV_BIN := $(COV_DIR)/obj/gna_tb_cov
