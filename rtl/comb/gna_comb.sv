@@ -24,6 +24,7 @@ module gna_comb
   localparam int unsigned ParamIndexWidth = $clog2(MaxOutputs / 16);
   localparam int unsigned MapWidth = MaxOutputs / BlockBytes;
   localparam int unsigned LineWidth = AddrWidth - 6;
+  localparam int unsigned LaneStages = 8;
 
   // Copy the pass control at the boundary, then once more near the skew
   // buffers, each group of array rows, the write-back and the rest
@@ -115,6 +116,12 @@ module gna_comb
   assign bypass      = pass_cfg.comb_mode == COMB_BYPASS;
   assign array_mode  = !bypass;
   assign bias_en     = pass_cfg.comb_mode == COMB_ARRAY;
+
+  // Hold copies for the array, its feed, the parameter buffer and the deskew
+  logic [            Dim-1:0] row_hold;
+  logic [            Dim-1:0] col_hold;
+  logic                       param_hold;
+  logic                       deskew_hold;
 
   // Loader
   logic                       param_write;
@@ -222,6 +229,7 @@ module gna_comb
       .write_bias_i    (param_bias),
       .write_index_i   (param_index),
       .write_data_i    (mem_rd.rsp_data),
+      .hold_i          (param_hold),
       .mark_i          (mark),
       .mark_col_block_i(mark_col_block),
       .bias_o          (lane_bias),
@@ -286,6 +294,17 @@ module gna_comb
   logic                      desc_last_block;
   logic                      desc_tile_last;
   logic                      desc_room;
+  logic                      sched_release;
+  logic                      sched_feed_valid;
+  logic                      sched_feed_first;
+  logic                      sched_feed_last;
+  logic  [              5:0] sched_feed_byte;
+  logic  [   CountWidth-1:0] sched_feed_count;
+  logic                      sched_weight_read;
+  logic                      sched_weight_half;
+  logic  [   IndexWidth-1:0] sched_weight_index;
+  logic                      sched_mark;
+  logic  [ColBlockWidth-1:0] sched_mark_col_block;
   logic                      feed_valid;
   logic                      feed_first;
   logic                      feed_last;
@@ -315,7 +334,7 @@ module gna_comb
       .resident_i        (resident),
       .frontier_i        (frontier),
       .advance_i         (advance),
-      .beat_release_o    (beat_release),
+      .beat_release_o    (sched_release),
       .weight_wait_o     (weight_wait),
       .row0_ready_i      (row0_ready),
       .row_credit_i      (row_credit),
@@ -332,17 +351,57 @@ module gna_comb
       .desc_last_block_o (desc_last_block),
       .desc_tile_last_o  (desc_tile_last),
       .desc_room_i       (desc_room),
-      .feed_valid_o      (feed_valid),
-      .feed_first_o      (feed_first),
-      .feed_last_o       (feed_last),
-      .feed_byte_o       (feed_byte),
-      .feed_count_o      (feed_count),
-      .weight_read_o     (weight_read),
-      .weight_half_o     (weight_half),
-      .weight_index_o    (weight_index),
-      .mark_o            (mark),
-      .mark_col_block_o  (mark_col_block),
+      .feed_valid_o      (sched_feed_valid),
+      .feed_first_o      (sched_feed_first),
+      .feed_last_o       (sched_feed_last),
+      .feed_byte_o       (sched_feed_byte),
+      .feed_count_o      (sched_feed_count),
+      .weight_read_o     (sched_weight_read),
+      .weight_half_o     (sched_weight_half),
+      .weight_index_o    (sched_weight_index),
+      .mark_o            (sched_mark),
+      .mark_col_block_o  (sched_mark_col_block),
       .idle_o            (sched_idle)
+  );
+
+  // Hold the array while it waits for a weight row. The scheduler's feed reaches the
+  // array as late as the hold does, so the array stops in the cycle of the missing step
+  // and resumes in the cycle of the next one, without draining.
+  gna_comb_hold #(
+      .Dim             (Dim),
+      .WeightIndexWidth(IndexWidth),
+      .LaneStages      (LaneStages)
+  ) u_hold (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (feed_flush),
+      .weight_wait_i   (weight_wait),
+      .feed_valid_i    (sched_feed_valid),
+      .feed_first_i    (sched_feed_first),
+      .feed_last_i     (sched_feed_last),
+      .feed_byte_i     (sched_feed_byte),
+      .feed_count_i    (sched_feed_count),
+      .weight_read_i   (sched_weight_read),
+      .weight_half_i   (sched_weight_half),
+      .weight_index_i  (sched_weight_index),
+      .mark_i          (sched_mark),
+      .mark_col_block_i(sched_mark_col_block),
+      .beat_release_i  (sched_release),
+      .feed_valid_o    (feed_valid),
+      .feed_first_o    (feed_first),
+      .feed_last_o     (feed_last),
+      .feed_byte_o     (feed_byte),
+      .feed_count_o    (feed_count),
+      .weight_read_o   (weight_read),
+      .weight_half_o   (weight_half),
+      .weight_index_o  (weight_index),
+      .mark_o          (mark),
+      .mark_col_block_o(mark_col_block),
+      .beat_release_o  (beat_release),
+      .row_hold_o      (row_hold),
+      .col_hold_o      (col_hold),
+      .param_hold_o    (param_hold),
+      .deskew_hold_o   (deskew_hold)
   );
 
   // Skew buffers
@@ -359,6 +418,7 @@ module gna_comb
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .flush_i      (feed_flush),
+      .hold_i       (row_hold),
       .feed_valid_i (feed_valid),
       .feed_first_i (feed_first),
       .feed_last_i  (feed_last),
@@ -420,6 +480,8 @@ module gna_comb
       .rst_ni       (rst_ni),
       .row_flush_i  (row_flush),
       .bus_flush_i  (out_flush),
+      .row_hold_i   (row_hold),
+      .col_hold_i   (col_hold),
       .row_valid_i  (row_valid),
       .row_first_i  (row_first),
       .row_last_i   (row_last),
@@ -470,6 +532,7 @@ module gna_comb
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .flush_i(out_flush),
+      .hold_i (deskew_hold),
       .valid_i(lane_valid),
       .first_i(lane_first[0]),
       .data_i (lane_data),

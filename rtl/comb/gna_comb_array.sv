@@ -9,6 +9,9 @@ module gna_comb_array
     input  logic                 rst_ni,
     input  logic [Dim-1:0]       row_flush_i,
     input  logic                 bus_flush_i,
+    // Hold, one copy for each row and one for each column bus, a cycle ahead
+    input  logic [Dim-1:0]       row_hold_i,
+    input  logic [Dim-1:0]       col_hold_i,
     // Rows, already skewed
     input  logic [Dim-1:0]       row_valid_i,
     input  logic [Dim-1:0]       row_first_i,
@@ -16,7 +19,7 @@ module gna_comb_array
     input  logic [Dim-1:0][ 7:0] row_feature_i,
     // Columns, already skewed
     input  logic [Dim-1:0][ 7:0] col_weight_i,
-    // Column result buses, registered
+    // Column result buses, registered, with the valid dropped while held
     output logic [Dim-1:0]       col_valid_o,
     output logic [Dim-1:0]       col_first_o,
     output logic [Dim-1:0][31:0] col_sum_o,
@@ -34,7 +37,10 @@ module gna_comb_array
   /* verilator lint_on UNUSEDSIGNAL */
   logic [Dim-1:0][Dim-1:0]       done;
   logic [Dim-1:0][Dim-1:0]       done_high;
+  logic [Dim-1:0][Dim-1:0]       held;
   logic [Dim-1:0][Dim-1:0]       enabled;
+  logic [Dim-1:0]                bus_hold_q;
+  logic [Dim-1:0]                col_valid_q;
   logic [Dim-1:0][Dim-1:0][15:0] sum_low;
   logic [Dim-1:0][Dim-1:0][15:0] sum_high;
 
@@ -49,6 +55,7 @@ module gna_comb_array
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
           .flush_i    (row_flush_i[r]),
+          .hold_i     (row_hold_i[r]),
           .valid_i    (valid_h[r][c]),
           .first_i    (first_h[r][c]),
           .last_i     (last_h[r][c]),
@@ -63,6 +70,7 @@ module gna_comb_array
           .done_high_o(done_high[r][c]),
           .sum_low_o  (sum_low[r][c]),
           .sum_high_o (sum_high[r][c]),
+          .held_o     (held[r][c]),
           .enabled_o  (enabled[r][c])
       );
     end
@@ -71,7 +79,9 @@ module gna_comb_array
   assign weight_v[0] = col_weight_i;
 
   // Drive the column buses, on which exactly one element of a column completes per cycle.
-  // The high half of a sum settles one cycle after the low half.
+  // The high half of a sum settles one cycle after the low half. The bus registers hold
+  // with the elements, so the lanes take each result once, in the first cycle after the
+  // hold.
   for (genvar c = 0; c < Dim; c++) begin : g_bus
     logic        bus_valid;
     logic [15:0] bus_low;
@@ -92,33 +102,44 @@ module gna_comb_array
     end
 
     always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        bus_hold_q[c] <= 1'b0;
+      end else begin
+        bus_hold_q[c] <= col_hold_i[c];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
       if (!rst_ni || bus_flush_i) begin
         low_valid_q    <= 1'b0;
         low_first_q    <= 1'b0;
-        col_valid_o[c] <= 1'b0;
+        col_valid_q[c] <= 1'b0;
         col_first_o[c] <= 1'b0;
-      end else begin
+      end else if (!bus_hold_q[c]) begin
         low_valid_q    <= bus_valid;
         low_first_q    <= done[0][c];
-        col_valid_o[c] <= low_valid_q;
+        col_valid_q[c] <= low_valid_q;
         col_first_o[c] <= low_first_q;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (bus_valid) begin
+      if (bus_valid && !bus_hold_q[c]) begin
         low_q <= bus_low;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (low_valid_q) begin
+      if (low_valid_q && !bus_hold_q[c]) begin
         col_sum_o[c] <= {bus_high, low_q};
       end
     end
+
+    assign col_valid_o[c] = col_valid_q[c] && !bus_hold_q[c];
   end
 
-  // Report activity to the performance counters
+  // Report activity to the performance counters. A held element is not enabled, and
+  // element (0, 0) takes no operands while held.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       array_en_o <= 1'b0;
@@ -127,6 +148,6 @@ module gna_comb_array
     end
   end
 
-  assign mac_o = row_valid_i[0];
+  assign mac_o = row_valid_i[0] && !held[0][0];
 
 endmodule

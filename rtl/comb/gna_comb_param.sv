@@ -18,7 +18,8 @@ module gna_comb_param
     input  logic                                        write_bias_i,
     input  logic  [ParamIndexWidth-1:0]                 write_index_i,
     input  beat_t                                       write_data_i,
-    // Column block leaving the array
+    // Column block leaving the array, and the array's hold a cycle ahead of its copy here
+    input  logic                                        hold_i,
     input  logic                                        mark_i,
     input  logic  [  ColBlockWidth-1:0]                 mark_col_block_i,
     output logic  [            Dim-1:0][          31:0] bias_o,
@@ -36,6 +37,8 @@ module gna_comb_param
   logic  [               15:0][ScaleWordWidth-1:0] scale_words;
   logic  [      MarkDelay-1:0]                     mark_q;
   logic  [      MarkDelay-1:0][ ColBlockWidth-1:0] mark_block_q;
+  logic                                            hold_q;
+  logic                                            mark_read;
   logic  [     EntryWidth-1:0]                     write_entry;
   logic  [      PartWidth-1:0]                     write_part;
 
@@ -67,20 +70,28 @@ module gna_comb_param
     assign write_part  = '0;
   end
 
-  // Read the column block five cycles after its last feature enters the array
+  // Read the column block five cycles after its last feature enters the array. The
+  // delay holds with the array, so the lanes take the block's parameters with its first
+  // result however long the array is held.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      hold_q <= 1'b0;
       mark_q <= '0;
     end else begin
-      mark_q <= {mark_q[MarkDelay-2:0], mark_i};
+      hold_q <= hold_i;
+      if (!hold_q) begin
+        mark_q <= {mark_q[MarkDelay-2:0], mark_i};
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (mark_i || (|mark_q[MarkDelay-2:0])) begin
+    if ((mark_i || (|mark_q[MarkDelay-2:0])) && !hold_q) begin
       mark_block_q <= {mark_block_q[MarkDelay-2:0], mark_col_block_i};
     end
   end
+
+  assign mark_read = mark_q[MarkDelay-1] && !hold_q;
 
   for (genvar p = 0; p < Parts; p++) begin : g_part
     logic [15:0][              31:0] bias_rdata;
@@ -96,7 +107,7 @@ module gna_comb_param
         .Width(16 * 32)
     ) u_bias (
         .clk_i  (clk_i),
-        .en_i   (bias_we || mark_q[MarkDelay-1]),
+        .en_i   (bias_we || mark_read),
         .we_i   (bias_we),
         .addr_i (bias_we ? write_entry : EntryWidth'(mark_block_q[MarkDelay-1])),
         .wdata_i(write_data_q),
@@ -108,7 +119,7 @@ module gna_comb_param
         .Width(16 * ScaleWordWidth)
     ) u_scale (
         .clk_i  (clk_i),
-        .en_i   (scale_we || mark_q[MarkDelay-1]),
+        .en_i   (scale_we || mark_read),
         .we_i   (scale_we),
         .addr_i (scale_we ? write_entry : EntryWidth'(mark_block_q[MarkDelay-1])),
         .wdata_i(scale_words),

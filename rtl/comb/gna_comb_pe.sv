@@ -4,6 +4,8 @@ module gna_comb_pe (
     input  logic               clk_i,
     input  logic               rst_ni,
     input  logic               flush_i,
+    // Hold of the array, a cycle ahead of this element's copy
+    input  logic               hold_i,
     input  logic               valid_i,
     input  logic               first_i,
     input  logic               last_i,
@@ -18,6 +20,7 @@ module gna_comb_pe (
     output logic               done_high_o,
     output logic        [15:0] sum_low_o,
     output logic        [15:0] sum_high_o,
+    output logic               held_o,
     output logic               enabled_o
 );
 
@@ -31,6 +34,17 @@ module gna_comb_pe (
   logic               done_q;
   logic               done_high_q;
   logic        [16:0] low_sum;
+  logic               hold_q;
+
+  // Copy the hold. Every element takes its own copy so that no hold net reaches more
+  // than one element's registers.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= hold_i;
+    end
+  end
 
   // Pass operands and flags on to the neighbours
   always_ff @(posedge clk_i) begin
@@ -38,7 +52,7 @@ module gna_comb_pe (
       valid_o <= 1'b0;
       first_o <= 1'b0;
       last_o  <= 1'b0;
-    end else begin
+    end else if (!hold_q) begin
       valid_o <= valid_i;
       first_o <= valid_i && first_i;
       last_o  <= valid_i && last_i;
@@ -46,7 +60,7 @@ module gna_comb_pe (
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_i) begin
+    if (valid_i && !hold_q) begin
       feature_o <= feature_i;
       weight_o  <= weight_i;
       product_q <= feature_i * weight_i;
@@ -58,7 +72,7 @@ module gna_comb_pe (
   assign low_sum = {1'b0, (first_o ? 16'd0 : low_q)} + {1'b0, product_q[15:0]};
 
   always_ff @(posedge clk_i) begin
-    if (valid_o) begin
+    if (valid_o && !hold_q) begin
       low_q        <= low_sum[15:0];
       carry_q      <= low_sum[16];
       sign_q       <= product_q[15];
@@ -69,14 +83,14 @@ module gna_comb_pe (
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin
       high_valid_q <= 1'b0;
-    end else begin
+    end else if (!hold_q) begin
       high_valid_q <= valid_o;
     end
   end
 
   // Accumulate the high half
   always_ff @(posedge clk_i) begin
-    if (high_valid_q) begin
+    if (high_valid_q && !hold_q) begin
       high_q <= (high_first_q ? 16'd0 : high_q) + {16{sign_q}} + {15'd0, carry_q};
     end
   end
@@ -85,7 +99,7 @@ module gna_comb_pe (
     if (!rst_ni || flush_i) begin
       done_q      <= 1'b0;
       done_high_q <= 1'b0;
-    end else begin
+    end else if (!hold_q) begin
       done_q      <= valid_o && last_o;
       done_high_q <= done_q;
     end
@@ -95,6 +109,7 @@ module gna_comb_pe (
   assign done_high_o = done_high_q;
   assign sum_low_o   = low_q;
   assign sum_high_o  = high_q;
-  assign enabled_o   = valid_i || valid_o;
+  assign held_o      = hold_q;
+  assign enabled_o   = (valid_i || valid_o) && !hold_q;
 
 endmodule

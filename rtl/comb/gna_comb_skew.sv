@@ -10,6 +10,8 @@ module gna_comb_skew
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic                        flush_i,
+    // Hold of each row, a cycle ahead of the row's copy
+    input  logic  [       Dim-1:0]      hold_i,
     // Feed step of row 0, features k of the group
     input  logic                        feed_valid_i,
     input  logic                        feed_first_i,
@@ -55,6 +57,11 @@ module gna_comb_skew
 
   step_t             feed_step;
   step_t [  Dim-1:0] step_q;
+  logic  [  Dim-1:0] hold_q;
+  logic              bank_hold_q;
+  logic              advance;
+  logic  [  Dim-1:0] shift;
+  logic  [  Dim-1:0] take_held;
   logic  [  Dim-1:0] busy_q;
   logic  [  Dim-1:0] ready_q;
   logic  [  Dim-1:0] take;
@@ -81,14 +88,31 @@ module gna_comb_skew
           count: feed_count_i
       };
 
+  // Copy the hold for each row and once for the banks
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      hold_q      <= '0;
+      bank_hold_q <= 1'b0;
+    end else begin
+      hold_q      <= hold_i;
+      bank_hold_q <= hold_i[0];
+    end
+  end
+
+  assign advance = !bank_hold_q;
+
   // Delay the row control by one cycle per row
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin
       step_q <= '0;
     end else begin
-      step_q[0] <= feed_step;
+      if (!hold_q[0]) begin
+        step_q[0] <= feed_step;
+      end
       for (int r = 1; r < Dim; r++) begin
-        step_q[r] <= step_q[r-1];
+        if (!hold_q[r]) begin
+          step_q[r] <= step_q[r-1];
+        end
       end
     end
   end
@@ -98,6 +122,8 @@ module gna_comb_skew
     assign take[r] = starts_block(
         step_q[r].valid, step_q[r].byte_index, step_q[r].count, CountWidth'(r)
     );
+    assign take_held[r] = take[r] && !hold_q[r];
+    assign shift[r] = step_q[r].valid && !hold_q[r];
 
     // Track the prefetched block
     always_ff @(posedge clk_i) begin
@@ -107,19 +133,19 @@ module gna_comb_skew
       end else begin
         if (reserve_i && (reserve_row_i == RowWidth'(r))) begin
           busy_q[r] <= 1'b1;
-        end else if (take[r]) begin
+        end else if (take_held[r]) begin
           busy_q[r] <= 1'b0;
         end
         if (fill_i && (fill_row_i == RowWidth'(r))) begin
           ready_q[r] <= 1'b1;
-        end else if (take[r]) begin
+        end else if (take_held[r]) begin
           ready_q[r] <= 1'b0;
         end
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (take[r]) begin
+      if (take_held[r]) begin
         block_q[r] <= next_block[r];
       end
     end
@@ -130,7 +156,7 @@ module gna_comb_skew
         row_valid_o[r] <= 1'b0;
         row_first_o[r] <= 1'b0;
         row_last_o[r]  <= 1'b0;
-      end else begin
+      end else if (!hold_q[r]) begin
         row_valid_o[r] <= active[r];
         row_first_o[r] <= active[r] && step_q[r].first;
         row_last_o[r]  <= active[r] && step_q[r].last;
@@ -138,7 +164,7 @@ module gna_comb_skew
     end
 
     always_ff @(posedge clk_i) begin
-      if (active[r]) begin
+      if (active[r] && !hold_q[r]) begin
         row_feature_o[r] <= take[r] ? next_block[r][7:0] : block_q[r][8*step_q[r].byte_index+:8];
       end
     end
@@ -149,11 +175,11 @@ module gna_comb_skew
     logic [c:0][7:0] weight_q;
 
     always_ff @(posedge clk_i) begin
-      if (step_q[0].valid) begin
+      if (shift[0]) begin
         weight_q[0] <= weight_i[c];
       end
       for (int i = 1; i <= c; i++) begin
-        if (step_q[i].valid) begin
+        if (shift[i]) begin
           weight_q[i] <= weight_q[i-1];
         end
       end
@@ -198,7 +224,9 @@ module gna_comb_skew
   // take in the same cycle only where the first block of a group follows closely on the
   // last block of the group before. Both sweeps move one row per cycle, so that bank
   // serves no row in the cycle before, and the higher row is read a cycle earlier.
-  assign late = take_next & ~early_q & ~Dim'(1);
+  // While the array is held, no row is read, and each bank keeps its last read word
+  // until the take that follows the hold.
+  assign late = take_next & ~early_q & ~Dim'(1) & {Dim{advance}};
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     logic [    BankDepth-1:0] late_rows;
@@ -214,10 +242,11 @@ module gna_comb_skew
     for (genvar i = 0; i < BankDepth; i++) begin : g_word
       localparam int unsigned Row = Banks * i + b;
 
-      assign late_rows[i]   = late[Row];
-      assign after_rows[i]  = take_after[Row];
+      assign late_rows[i] = late[Row];
+      assign after_rows[i] = take_after[Row];
       assign loaded_rows[i] = early_q[Row];
-      assign early[Row]     = clash[b] && (late_rows == '0) && (early_addr == BankAddrWidth'(i));
+      assign early[Row]     = clash[b] && (late_rows == '0) && (early_addr == BankAddrWidth'(i))
+          && advance;
 
       if (Row == 0) begin : g_register
         assign next_block[Row] = row0_next_q;
@@ -243,7 +272,7 @@ module gna_comb_skew
     end
 
     assign clash[b]   = (after_rows & (after_rows - 1'b1)) != '0;
-    assign read       = (late_rows != '0) || clash[b];
+    assign read       = ((late_rows != '0) || clash[b]) && advance;
     assign read_addr  = (late_rows != '0) ? late_addr : early_addr;
     assign write      = fill_i && (fill_row_i != '0) && (fill_row_i[0] == 1'(b));
     assign write_addr = fill_row_i[RowWidth-1:1];
@@ -251,7 +280,7 @@ module gna_comb_skew
     gna_ram_1r1w #(
         .Depth   (BankDepth),
         .Width   (BeatWidth),
-        .HoldRead(1'b0)
+        .HoldRead(1'b1)
     ) u_next (
         .clk_i  (clk_i),
         .we_i   (write),
@@ -264,7 +293,7 @@ module gna_comb_skew
 
     // Hold an early read until its take
     always_ff @(posedge clk_i) begin
-      if (loaded_rows != '0) begin
+      if ((loaded_rows != '0) && advance) begin
         stage_q[b] <= bank_rdata[b];
       end
     end
@@ -275,7 +304,7 @@ module gna_comb_skew
     if (!rst_ni || flush_i) begin
       early_q  <= '0;
       staged_q <= '0;
-    end else begin
+    end else if (advance) begin
       early_q  <= early;
       staged_q <= early_q;
     end
@@ -287,7 +316,7 @@ module gna_comb_skew
     if (!rst_ni || flush_i) begin
       underrun_q <= 1'b0;
     end else begin
-      underrun_q <= |((late | early | take) & ~ready_q);
+      underrun_q <= |((late | early | take_held) & ~ready_q);
     end
   end
 
