@@ -15,4 +15,6 @@ rtl/comb/gna_comb_sched_checker.sv
 rtl/comb/gna_comb_bypass_checker.sv
 rtl/comb/gna_comb_stream_checker.sv
 rtl/comb/gna_comb_skew_checker.sv
+rtl/comb/gna_comb_pe_checker.sv
+rtl/comb/gna_comb_hold_checker.sv
 rtl/top/gna_top_checker.sv

@@ -14,6 +14,7 @@ module gna_comb_checker
     input logic                          comb_idle_i,
     input logic                          perf_array_en_i,
     input logic                          perf_mac_i,
+    input logic                          array_hold_i,
     // ABC
     input logic                          tile_valid_i,
     input logic                          tile_ready_i,
@@ -106,13 +107,14 @@ module gna_comb_checker
   assert property (tile_held_i |-> !comb_idle_i)
   else $error("gna_comb: idle while holding a tile");
 
-  // The array is switched off once the last operands have drained
+  // The array is switched off once the last operands have drained, counting only the
+  // cycles in which it is not held
   logic [6:0] quiet_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || perf_mac_i) begin
       quiet_q <= '0;
-    end else if (quiet_q != 7'd127) begin
+    end else if ((quiet_q != 7'd127) && !array_hold_i) begin
       quiet_q <= quiet_q + 1'b1;
     end
   end
@@ -177,6 +179,7 @@ bind gna_comb gna_comb_checker u_comb_checker (
     .comb_idle_i      (ctrl.comb_idle),
     .perf_array_en_i  (ctrl.perf_array_en),
     .perf_mac_i       (ctrl.perf_mac),
+    .array_hold_i     (u_array.held[0][0]),
     .tile_valid_i     (abc.tile_valid),
     .tile_ready_i     (abc.tile_ready),
     .tile_first_i     (abc.tile_first),
