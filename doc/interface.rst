@@ -282,7 +282,8 @@ high. A write to a read-only register is ignored without an error.
      - ARRAY_CYCLES
      - RO
      - 0
-     - Cycles in which any processing element of the array was enabled
+     - Cycles in which any processing element of the array was enabled. A held
+       array is not enabled.
    * - 0x128
      - MAC_CYCLES
      - RO
@@ -326,6 +327,13 @@ array has started a vertex group, whose aggregated rows and output space it
 already holds, and does not take the group's next step because the weight row of
 that step is not yet in the weight buffer. This includes the wait for the first
 weight rows of a pass, and in such a cycle the array takes no step.
+
+For each such cycle the whole array is held for one cycle: every processing
+element, the array's feed and its result buses keep their state, and no
+processing element is enabled. A held cycle therefore counts in neither
+ARRAY_CYCLES nor MAC_CYCLES. The array then resumes with the group's next step
+and the operands already in flight, without draining and refilling, so a job
+that waits for weights keeps within the array enable target below.
 
 ``irq_o`` is high while any bit of IRQ_STATUS & IRQ_ENABLE is set.
 It follows the two registers in the same cycle, so a write to IRQ_ENABLE or

@@ -39,6 +39,14 @@ with the command unit's, two cycles later, so a unit clock gate that closes too
 early fails a case. It also checks that a pass and a drain last until the units
 have seen their start and stop.
 
+The combination engine's checkers follow the hold of its array. Every
+processing element keeps its registers and reports no enable while held, every
+copy of the hold agrees with the others and with the scheduler's weight wait
+three cycles before, and the deskew holds exactly when the lanes pass on the
+array's gap. In the cycles that are not held, row r of the array feed holds the
+step fed r + 1 such cycles before, and column c presents the weight row of the
+step fed c + 2 such cycles before, as in a run without holds.
+
 Every top-level run starts the design from a random register state. A memory
 check fails on any masked byte that differs and on any beat written outside
 the expected image, so a stray write fails a case.
@@ -243,8 +251,9 @@ wrappers.
      - ``rtl/comb/gna_comb_skew.sv``
      - ``next_q``, 32 x 512
      - 16,384
-     - RAM, two 16 x 512 two-port RAMs by row parity. Row 0's next block and
-       two 512-bit stage registers stay in flip-flops
+     - RAM, two 16 x 512 two-port RAMs by row parity. Row 0's next block, two
+       512-bit stage registers and the two RAMs' 512-bit read words, kept
+       through a hold of the array, stay in flip-flops
    * - Combination array
      - ``rtl/comb/gna_comb_skew.sv``
      - ``block_q``, 32 x 512
