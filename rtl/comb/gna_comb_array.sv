@@ -101,6 +101,7 @@ module gna_comb_array
       end
     end
 
+    (* keep *)
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
         bus_hold_q[c] <= 1'b0;

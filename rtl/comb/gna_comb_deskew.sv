@@ -26,6 +26,7 @@ module gna_comb_deskew
   logic [Dim-2:0] hold_q;
   logic           flag_hold_q;
 
+  (* keep *)
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       hold_q      <= '0;

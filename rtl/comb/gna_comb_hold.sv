@@ -101,7 +101,9 @@ module gna_comb_hold
     end
   end
 
-  // Fan the wait out, first to groups of rows and columns
+  // Fan the wait out, first to groups of rows and columns. Synthesis would join copies
+  // that are equal from reset on, so each block of copies is kept.
+  (* keep *)
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       row_group_q <= '0;
@@ -115,6 +117,7 @@ module gna_comb_hold
   end
 
   // Then to each row, each column bus and the parameter buffer
+  (* keep *)
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       row_hold_q   <= '0;
@@ -130,6 +133,7 @@ module gna_comb_hold
   end
 
   // Delay the deskew's hold by the lanes, which pass the array's gaps on
+  (* keep *)
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       deskew_hold_q <= '0;

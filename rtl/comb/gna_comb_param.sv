@@ -73,15 +73,20 @@ module gna_comb_param
   // Read the column block five cycles after its last feature enters the array. The
   // delay holds with the array, so the lanes take the block's parameters with its first
   // result however long the array is held.
+  (* keep *)
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       hold_q <= 1'b0;
-      mark_q <= '0;
     end else begin
       hold_q <= hold_i;
-      if (!hold_q) begin
-        mark_q <= {mark_q[MarkDelay-2:0], mark_i};
-      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      mark_q <= '0;
+    end else if (!hold_q) begin
+      mark_q <= {mark_q[MarkDelay-2:0], mark_i};
     end
   end
 

@@ -37,7 +37,9 @@ module gna_comb_pe (
   logic               hold_q;
 
   // Copy the hold. Every element takes its own copy so that no hold net reaches more
-  // than one element's registers.
+  // than one element's registers, and the block is kept because synthesis would join
+  // the equal copies.
+  (* keep *)
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       hold_q <= 1'b0;

@@ -89,6 +89,7 @@ module gna_comb_skew
       };
 
   // Copy the hold for each row and once for the banks
+  (* keep *)
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       hold_q      <= '0;
