@@ -123,6 +123,33 @@ module gna_comb_skew_checker
   assert property (!bank_hold_q |-> (col_checked & ~col_matches) == '0)
   else $error("gna_comb_skew: column weights out of step with the feed");
 
+  // Each bank serves one row per cycle
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    one_late_read :
+    assert property ($onehot0(late & bank_rows[b]))
+    else $error("gna_comb_skew: two rows of bank %0d read in the same cycle", b);
+
+    early_read_free :
+    assert property (clash[b] |-> (late & bank_rows[b]) == '0)
+    else $error("gna_comb_skew: bank %0d needed for an early and a late read", b);
+
+    two_takes_at_most :
+    assert property ($countones(take_after & bank_rows[b]) <= 2)
+    else $error("gna_comb_skew: more than two rows of bank %0d take in one cycle", b);
+  end
+
+  // Two rows take together in one bank, in both banks, and beside row 0
+  for (genvar b = 0; b < Banks; b++) begin : g_cover
+    bank_read_early :
+    cover property ((early & bank_rows[b]) != '0);
+  end
+
+  takes_across_banks :
+  cover property (((take & bank_rows[0]) != '0) && ((take & bank_rows[1]) != '0));
+
+  takes_beside_row0 :
+  cover property (take[0] && ((take & bank_rows[0] & ~Dim'(1)) != '0));
+
 endmodule
 
 bind gna_comb_skew gna_comb_skew_checker #(.Dim(Dim)) u_skew_checker (.*);
