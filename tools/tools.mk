@@ -106,6 +106,8 @@ PNR_CONFIG ?= syn/pnr/config.mk
 PNR_SDC ?= syn/gna_top.sdc
 PNR_CORES ?= 4
 PNR_SYNTH ?= 1
+# Target of the flow, finish for a full layout or an earlier stage such as cts
+PNR_TARGET ?= finish
 # Keep the clock tree's skew within 30 ps. Unlimited, the layout tool skews the
 # tree on purpose for setup, by 175 to 330 ps in the units with macros, and
 # hold repair then pads nearly every short path and input by that much.
@@ -115,7 +117,7 @@ pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG
   WORK_HOME=$(abspath $(PNR_DIR)) PNR_UNIT=$(1) PNR_NETLIST=$(abspath $(SYNTH_DIR))/$(1)/$(1).v \
   PNR_SDC=$(abspath $(PNR_SDC)) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
   "CTS_ARGS=$(PNR_CTS_ARGS)" \
-  -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc finish
+  -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc $(PNR_TARGET)
 PNR_CMD = test -x "$(PNR_EXE)" || { echo "pnr: $(PNR_TOOL) not found"; exit 1; }; \
   test -f $(FLOW_HOME)/Makefile || { echo "pnr: no flow in FLOW_HOME=$(FLOW_HOME)"; exit 1; }; \
   for unit in $(PNR_UNITS); do \
