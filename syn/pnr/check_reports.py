@@ -39,8 +39,10 @@ def metric(metrics, name, path):
 
 
 def read_signoff(path):
-    """Slack of each corner and check, and the count of unrouted nets."""
+    """Slack of each corner and check, clock figures and unrouted nets."""
     slack = {}
+    insertion = {}
+    clocks = {}
     nets = None
     for line in read_text(path).splitlines():
         if not line.strip() or line.startswith("generated-by:"):
@@ -50,6 +52,22 @@ def read_signoff(path):
         if match:
             corner, check, worst, total = match.groups()
             slack[(corner, check)] = (float(worst), float(total))
+            continue
+        match = re.fullmatch(r"insertion (\S+) min (\S+) max (\S+)", line)
+        if match:
+            corner, low, high = match.groups()
+            insertion[corner] = (float(low), float(high))
+            continue
+        match = re.fullmatch(r"core_clock propagated ([01])", line)
+        if match:
+            clocks["propagated"] = match.group(1) == "1"
+            continue
+        match = re.fullmatch(r"port_clock source latency (\S+) configured (\S+)", line)
+        if match:
+            source, configured = match.groups()
+            if source == "none":
+                raise Miss(f"no source latency of port_clock in {path}")
+            clocks["source"], clocks["configured"] = float(source), float(configured)
             continue
         match = re.fullmatch(r"nets (\d+) unrouted (\d+)", line)
         if match:
@@ -62,9 +80,17 @@ def read_signoff(path):
                 raise Miss(f"no {check} slack of corner {corner} in {path}")
             if not all(math.isfinite(value) for value in slack[(corner, check)]):
                 raise Miss(f"{check} slack of corner {corner} in {path} is not a number")
+        if corner not in insertion:
+            raise Miss(f"no clock insertion delay of corner {corner} in {path}")
+        if not all(math.isfinite(value) for value in insertion[corner]):
+            raise Miss(f"clock insertion delay of corner {corner} in {path} is not a number")
+    for key in ("propagated", "source"):
+        if key not in clocks:
+            raise Miss(f"no {'propagation of core_clock' if key == 'propagated' else 'port_clock latency'}"
+                       f" in {path}")
     if nets is None:
         raise Miss(f"no count of unrouted nets in {path}")
-    return slack, nets
+    return slack, insertion, clocks, nets
 
 
 def count_drc(path):
@@ -137,8 +163,11 @@ def check_unit(unit, args):
                        f"its report lists {listed}")
 
     def read_corners():
-        slack, nets = read_signoff(reports / "6_signoff.rpt")
+        slack, insertion, clocks, nets = read_signoff(reports / "6_signoff.rpt")
         figures["slack"] = slack
+        figures["insertion"] = insertion
+        figures["latency"] = clocks["configured"]
+        figures["clocks"] = clocks
         figures["nets"], figures["unrouted"] = nets
 
     def read_runtime():
@@ -162,6 +191,17 @@ def check_unit(unit, args):
                 if abs(worst - overall) > args.tolerance:
                     misses.append(f"{check} worst slack of the corners ({worst:.2f} ps) "
                                   f"differs from the flow's metric ({overall:.2f} ps)")
+    if "clocks" in figures:
+        clocks = figures["clocks"]
+        least = min(figures["insertion"][corner][0] for corner in CORNERS)
+        if not clocks["propagated"]:
+            misses.append("core_clock is not propagated at the end")
+        if abs(clocks["source"] - clocks["configured"]) > 0.005:
+            misses.append(f"port_clock source latency {clocks['source']:.2f} ps at the end, "
+                          f"configured {clocks['configured']:.2f} ps")
+        if clocks["configured"] > least:
+            misses.append(f"configured clock latency {clocks['configured']:.2f} ps exceeds the "
+                          f"least insertion delay of the layout, {least:.2f} ps")
     if figures.get("drc", 0) > 0:
         misses.append(f"{figures['drc']} detailed-routing DRC violations")
     if figures.get("unrouted", 0) > 0:
@@ -181,6 +221,13 @@ def slack_cell(figures, corner, check, part):
     return f"{figures['slack'][(corner, check)][part]:.1f}"
 
 
+def insertion_cell(figures, corner):
+    if "insertion" not in figures:
+        return "-"
+    low, high = figures["insertion"][corner]
+    return f"{low:.1f}/{high:.1f}"
+
+
 def main():
     parser = argparse.ArgumentParser(description="Layout release check")
     parser.add_argument("--work", required=True, help="the flow's WORK_HOME")
@@ -195,7 +242,8 @@ def main():
     columns = ("unit", "synth cells", "cells", "macros", "die um2",
                "setup WC worst", "setup WC tns", "setup BC worst",
                "hold BC worst", "hold BC tns", "hold WC worst",
-               "drc", "unrouted", "runtime s")
+               "drc", "unrouted", "insertion WC", "insertion BC", "latency",
+               "runtime s")
     rows = []
     failed = []
     for unit in args.units:
@@ -215,6 +263,9 @@ def main():
             slack_cell(figures, "WC", "hold", 0),
             cell(figures, "drc", "{:d}"),
             cell(figures, "unrouted", "{:d}"),
+            insertion_cell(figures, "WC"),
+            insertion_cell(figures, "BC"),
+            cell(figures, "latency", "{:.0f}"),
             cell(figures, "runtime", "{:.0f}"),
         ))
         for miss in misses:

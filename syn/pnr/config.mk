@@ -53,6 +53,16 @@ density_gna_sched = 0.60
 density_gna_edge = 0.60
 density_gna_gather = 0.60
 
+# Clock-tree insertion delay of each unit in ps, which the constraints give
+# the port clock. Each figure is the least insertion delay at the register
+# clock pins over WC and BC, from the run named beside it.
+
+# Stop a unit without a figure rather than lay it out at 0
+ifeq ($(strip $(clock_latency_$(PNR_UNIT))),)
+$(error no clock_latency_$(PNR_UNIT) in $(DESIGN_CONFIG))
+endif
+export GNA_CLOCK_LATENCY = $(clock_latency_$(PNR_UNIT))
+
 export CORE_UTILIZATION = $(or $(utilization_$(PNR_UNIT)),40)
 export PLACE_DENSITY = $(or $(density_$(PNR_UNIT)),0.60)
 export CORE_ASPECT_RATIO = 1

@@ -1,10 +1,11 @@
 # Hold repair with room for more buffers
 
+source [file join [file dirname [info script]] clock_insertion.tcl]
+
 # Pad every short path at the fast corner. The 50 ps uncertainty of the
-# constraints also counts for hold, and inputs may change 40 ps after the clock
-# edge at the port, before the edge reaches the registers through the tree.
-# Registers with a feedback mux and registers behind inputs therefore need
-# far more buffers than the default budget of 20 percent of the cells.
+# constraints also counts for hold, and inputs may change 40 ps after the port
+# clock's edge. Registers with a feedback mux therefore need more buffers than
+# the default budget of 20 percent of the cells.
 set hold_args [list -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 60 \
   -warn_on_max_buffer_count -verbose]
 
@@ -22,3 +23,6 @@ if {[grt::have_routes]} {
   detailed_placement
   estimate_parasitics -placement
 }
+
+# Print the insertion delay, which sets the port clock's latency
+report_clock_insertion

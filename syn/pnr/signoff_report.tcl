@@ -1,4 +1,21 @@
-# Slack at each corner and the routing of signal nets
+# Slack at each corner, the clocks and the routing of signal nets
+
+source [file join [file dirname [info script]] clock_insertion.tcl]
+
+# Read the port clock's source latency back from the constraints in force
+set sdc_file $::env(OBJECTS_DIR)/6_signoff.sdc
+write_sdc -no_timestamp $sdc_file
+set sdc [open $sdc_file]
+set port_latency none
+foreach line [split [read $sdc] "\n"] {
+  regexp {^set_clock_latency -source\s+(?:-\S+\s+)*(-?[0-9.]+)\s+\[get_clocks \{port_clock\}\]} \
+    $line -> port_latency
+}
+close $sdc
+
+# Show one input path in full, with the port clock's latency and the tree
+report_checks -from [all_inputs -no_clocks] -path_delay min -corner BC \
+  -format full_clock_expanded
 
 set report_file $::env(REPORTS_DIR)/6_signoff.rpt
 set channel [open $report_file w]
@@ -11,6 +28,14 @@ foreach corner $::env(CORNERS) {
     puts $channel [format "slack %s %s worst %.2f total %.2f" $corner $check $worst $total]
   }
 }
+
+# Write the insertion delay of each corner and the clock settings
+foreach corner $::env(CORNERS) {
+  lassign [clock_insertion core_clock $corner] low high
+  puts $channel [format "insertion %s min %.2f max %.2f" $corner $low $high]
+}
+puts $channel "core_clock propagated [get_property [get_clocks core_clock] is_propagated]"
+puts $channel "port_clock source latency $port_latency configured $::env(GNA_CLOCK_LATENCY)"
 
 # Count the signal nets with two or more pins and no wire
 set nets 0
