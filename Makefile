@@ -103,12 +103,12 @@ synth: | $(BUILD)
 # every layout, see tools/README.rst. Each unit is synthesized whole, so the
 # units of a layout may also be modules within a unit. gna_simd and gna_comb
 # are too large for one layout and are laid out by their modules at their
-# shipped parameters, gna_simd_final by its requantization lane and
-# gna_comb_array by its processing element.
+# shipped parameters.
 PNR_UNITS ?= gna_cmd gna_abc gna_mem gna_sched gna_edge gna_gather \
-  gna_simd_core gna_simd_merge gna_simd_requant gna_simd_bias \
+  gna_simd_core gna_simd_merge gna_simd_requant gna_simd_bias gna_simd_final \
   gna_comb_pe gna_comb_lane gna_comb_loader gna_comb_sched gna_comb_fetch \
-  gna_comb_bypass gna_comb_deskew gna_comb_out gna_comb_wbuf gna_comb_param
+  gna_comb_bypass gna_comb_deskew gna_comb_out gna_comb_wbuf gna_comb_param \
+  gna_comb_array gna_comb_skew
 
 pnr: SYNTH_UNITS = $(PNR_UNITS)
 pnr: | $(BUILD)
