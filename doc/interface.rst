@@ -334,6 +334,11 @@ processing element is enabled. A held cycle therefore counts in neither
 ARRAY_CYCLES nor MAC_CYCLES. The array then resumes with the group's next step
 and the operands already in flight, without draining and refilling, so a job
 that waits for weights keeps within the array enable target below.
+The hold reaches every processing element in the same cycle, two cycles
+before the missing step would reach element (0, 0), so up to two earlier steps
+of the group wait in the array's feed during the hold and are taken when it
+ends. A job that stops during the wait discards them, and MAC_CYCLES then ends
+two below the steps that the group had before the missing one.
 
 ``irq_o`` is high while any bit of IRQ_STATUS & IRQ_ENABLE is set.
 It follows the two registers in the same cycle, so a write to IRQ_ENABLE or
