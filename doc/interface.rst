@@ -337,8 +337,10 @@ that waits for weights keeps within the array enable target below.
 The hold reaches every processing element in the same cycle, two cycles
 before the missing step would reach element (0, 0), so up to two earlier steps
 of the group wait in the array's feed during the hold and are taken when it
-ends. A job that stops during the wait discards them, and MAC_CYCLES then ends
-two below the steps that the group had before the missing one.
+ends. A job that stops discards every step still in the feed. When the stop
+reaches the combination engine in the first cycle of a weight wait, MAC_CYCLES
+ends four below the steps that the group had before the missing one, in the
+second cycle three below, and later in the wait two below.
 
 ``irq_o`` is high while any bit of IRQ_STATUS & IRQ_ENABLE is set.
 It follows the two registers in the same cycle, so a write to IRQ_ENABLE or
