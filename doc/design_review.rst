@@ -325,3 +325,50 @@ covers it.
      - The flag also checks readiness at each block read.
      - ``dims_80``, ``review_skew_weight_waits`` and the feed checker's
        ``prefetch_in_time`` assertion
+
+Array hold on weight waits
+--------------------------
+
+The array's drain and refill on every weight wait kept its enable on for
+several thousand cycles past its MAC cycles plus 64 per tile (19,171 against
+16,640 in ``weights_stall``). The whole array now holds while it waits, with
+the scheduler's output delayed three cycles so that the hold reaches every
+processing element through registered copies in the same cycle. A reviewer who
+had no part in the change worked stops, holds and tile edges through it. Each
+row gives the finding, its severity, the fix and the test or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Finding
+     - Severity
+     - Fix
+     - Covering test or run
+   * - The array drained and refilled on every weight wait in the middle of a
+       vertex group, so ARRAY_CYCLES exceeded the limit whenever the weight
+       stream fell behind, also after throttled reads and around errors and
+       aborts.
+     - medium
+     - The whole array, its feed, its result buses and the parameter reads
+       hold for each wait cycle and resume without a refill. The test runner
+       checks the limit after every batch of every case.
+     - ``weights_stall``, ``weights_throttled``, ``weights_error_wait``,
+       ``weights_abort_wait``, ``perf_array_enable``, and the hold checkers of
+       the processing elements, the feed and the deskew
+   * - A stop in the first two cycles of a weight wait, before the hold has
+       reached the array, also discards the steps between the feed and element
+       (0, 0), so MAC_CYCLES ended below the figure that the specification gave
+       for a stop during a wait.
+     - low
+     - The specification gives MAC_CYCLES for a stop in the first, the second
+       and a later cycle of a wait. The data and the drain were right.
+     - ``review_hold_stop_wait_start``, ``review_hold_abort_window``
+   * - Holds of one cycle, holds back to back, holds at a group's first step,
+       at a column-block switch and during the feed's early bank reads, holds
+       closer together than the lanes' eight stages, and a reset while held
+       were worked through and showed no fault.
+     - none
+     - None needed.
+     - ``review_hold_short_waits``, ``review_hold_group_edges``,
+       ``review_hold_d16``, ``review_hold_reset_wait``, ``review_hold_random``
