@@ -108,7 +108,7 @@ PNR_UNITS ?= gna_cmd gna_abc gna_mem gna_sched gna_edge gna_gather \
   gna_simd_core gna_simd_merge gna_simd_requant gna_simd_bias gna_simd_final \
   gna_comb_pe gna_comb_lane gna_comb_loader gna_comb_sched gna_comb_fetch \
   gna_comb_bypass gna_comb_deskew gna_comb_out gna_comb_wbuf gna_comb_param \
-  gna_comb_array gna_comb_skew
+  gna_comb_array gna_comb_skew gna_comb_hold
 
 pnr: SYNTH_UNITS = $(PNR_UNITS)
 pnr: | $(BUILD)
