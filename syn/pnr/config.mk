@@ -46,6 +46,42 @@ utilization_gna_comb_bypass = 30
 utilization_gna_comb_deskew = 40
 utilization_gna_comb_fetch = 20
 utilization_gna_comb_pe = 20
+
+# Clock-tree insertion delay of the combination engine's modules in ps, the
+# least at the register clock pins over WC and BC (at BC in every module), as
+# described below. Each comment names the run that gave the figure, either the
+# clock-tree stage of make pnr PNR_TARGET=cts at 0 or a full layout at the
+# figure named. The routed tree of a full layout came out up to 41 ps shorter
+# than the clock-tree stage showed, so a figure from that stage can exceed the
+# least delay of the layout.
+
+# Layout at 221, 209.9 ps
+clock_latency_gna_comb_array = 209
+# Clock-tree stage at 0, 137.5 ps
+clock_latency_gna_comb_skew = 137
+# Clock-tree stage at 0, 38.1 ps
+clock_latency_gna_comb_hold = 38
+# Clock-tree stage at 0, 75.8 ps
+clock_latency_gna_comb_deskew = 75
+# Clock-tree stage at 0, 89.6 ps
+clock_latency_gna_comb_param = 89
+# Clock-tree stage at 0, 32.6 ps
+clock_latency_gna_comb_pe = 32
+# Layout at 49, 46.2 ps
+clock_latency_gna_comb_lane = 46
+# Clock-tree stage at 0, 43.3 ps
+clock_latency_gna_comb_loader = 43
+# Layout at 46, 45.6 ps
+clock_latency_gna_comb_sched = 45
+# Clock-tree stage at 0, 31.7 ps
+clock_latency_gna_comb_fetch = 31
+# Layout at 45, 44.6 ps
+clock_latency_gna_comb_bypass = 44
+# Layout at 119, 100.4 ps
+clock_latency_gna_comb_out = 100
+# Clock-tree stage at 0, 132.5 ps
+clock_latency_gna_comb_wbuf = 132
+
 density_gna_cmd = 0.60
 density_gna_abc = 0.60
 density_gna_mem = 0.60
