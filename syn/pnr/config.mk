@@ -53,9 +53,44 @@ density_gna_sched = 0.60
 density_gna_edge = 0.60
 density_gna_gather = 0.60
 
+# Units whose macros are moved after macro placement so that their M4 pins
+# lie between the M5 tracks
+align_macros = gna_gather gna_comb_param gna_comb_out gna_comb_wbuf gna_comb_skew
+
 # Clock-tree insertion delay of each unit in ps, which the constraints give
 # the port clock. Each figure is the least insertion delay at the register
-# clock pins over WC and BC, from the run named beside it.
+# clock pins over WC and BC, at BC in every unit, from the run named above it.
+# The tree moves with the figure by up to 20 ps, so a figure taken from the
+# clock-tree stage of make pnr PNR_TARGET=cts at 0 or from an earlier layout
+# can exceed the least delay of the next layout, which check_reports.py fails.
+
+# Clock-tree stage at 0, 74.8 ps
+clock_latency_gna_cmd = 74
+# Layout at 117, 96.2 ps
+clock_latency_gna_mem = 96
+# Layout at 102, 96.1 ps
+clock_latency_gna_sched = 96
+# Clock-tree stage at 0, 196.0 ps
+clock_latency_gna_abc = 196
+# Clock-tree stage at 0, 140.8 ps
+clock_latency_gna_edge = 140
+# Clock-tree stage at 0, 266.3 ps
+clock_latency_gna_gather = 266
+# Layout at 160, 141.9 ps
+clock_latency_gna_simd_core = 141
+# Layout at 127, 120.3 ps
+clock_latency_gna_simd_merge = 120
+# Layout at 48, 45.2 ps
+clock_latency_gna_simd_requant = 45
+# Clock-tree stage at 0, 89.1 ps
+clock_latency_gna_simd_bias = 89
+# Clock-tree stage at 0, 224.4 ps
+clock_latency_gna_simd_final = 224
+clock_latency_gna_comb_fetch = 26
+clock_latency_gna_comb_sched = 41
+clock_latency_gna_comb_loader = 36
+clock_latency_gna_comb_lane = 41
+clock_latency_gna_comb_pe = 29
 
 # Stop a unit without a figure rather than lay it out at 0
 ifeq ($(strip $(clock_latency_$(PNR_UNIT))),)
@@ -78,3 +113,4 @@ export HOLD_SLACK_MARGIN = 10
 export POST_CTS_TCL = $(PNR_SCRIPTS)/hold_repair.tcl
 export POST_GLOBAL_ROUTE_TCL = $(PNR_SCRIPTS)/hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_SCRIPTS)/signoff_report.tcl
+export POST_MACRO_PLACE_TCL = $(if $(filter $(PNR_UNIT),$(align_macros)),$(PNR_SCRIPTS)/macro_align.tcl)
