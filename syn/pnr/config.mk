@@ -22,7 +22,7 @@ export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 # Keep cells 5 um off the macros. With 2 um the detailed router leaves
 # hundreds of spacing violations at the regfile macros' pins on M4.
-export MACRO_PLACE_HALO = 5 5
+export MACRO_PLACE_HALO = $(or $(halo_$(PNR_UNIT)),5 5)
 export GDS_ALLOW_EMPTY = fake.*
 
 # Core utilization in percent and placement density of each unit
@@ -57,12 +57,17 @@ density_gna_gather = 0.60
 # lie between the M5 tracks
 align_macros = gna_gather gna_comb_param gna_comb_out gna_comb_wbuf gna_comb_skew
 
+# A wider halo where the channels between regfile macros ran out of tracks at
+# their pins
+halo_gna_comb_wbuf = 10 10
+
 # Clock-tree insertion delay of each unit in ps, which the constraints give
 # the port clock. Each figure is the least insertion delay at the register
-# clock pins over WC and BC, at BC in every unit, from the run named above it.
-# The tree moves with the figure by up to 20 ps, so a figure taken from the
-# clock-tree stage of make pnr PNR_TARGET=cts at 0 or from an earlier layout
-# can exceed the least delay of the next layout, which check_reports.py fails.
+# clock pins over WC and BC (at BC in every unit) of the run named above it,
+# rounded down, or a share of it. The tree moves with the figure by up to
+# 25 ps, so a figure from the clock-tree stage of make pnr PNR_TARGET=cts at 0,
+# or from an earlier layout, can exceed the least delay of the next layout,
+# which check_reports.py fails.
 
 # Clock-tree stage at 0, 74.8 ps
 clock_latency_gna_cmd = 74
@@ -86,11 +91,33 @@ clock_latency_gna_simd_requant = 45
 clock_latency_gna_simd_bias = 89
 # Clock-tree stage at 0, 224.4 ps
 clock_latency_gna_simd_final = 224
-clock_latency_gna_comb_fetch = 26
-clock_latency_gna_comb_sched = 41
-clock_latency_gna_comb_loader = 36
-clock_latency_gna_comb_lane = 41
+
+# The gna_comb modules take 0.85 of the clock-tree stage, since the trees of
+# the other layouts ended up to 12% shorter than at that stage
+# 0.85 of the clock-tree stage at 0, 34.7 ps
 clock_latency_gna_comb_pe = 29
+# 0.85 of the clock-tree stage at 0, 49.2 ps
+clock_latency_gna_comb_lane = 41
+# 0.85 of the clock-tree stage at 0, 43.3 ps
+clock_latency_gna_comb_loader = 36
+# 0.85 of the clock-tree stage at 0, 48.8 ps
+clock_latency_gna_comb_sched = 41
+# 0.85 of the clock-tree stage at 0, 31.7 ps
+clock_latency_gna_comb_fetch = 26
+# 0.85 of the clock-tree stage at 0, 45.9 ps
+clock_latency_gna_comb_bypass = 39
+# 0.85 of the clock-tree stage at 0, 73.4 ps
+clock_latency_gna_comb_deskew = 62
+# Layout at 102, 101.5 ps, less 5%
+clock_latency_gna_comb_out = 96
+# 0.85 of the clock-tree stage at 0, 144.2 ps
+clock_latency_gna_comb_wbuf = 122
+# 0.85 of the clock-tree stage at 0, 94.6 ps
+clock_latency_gna_comb_param = 80
+# 0.85 of the clock-tree stage at 0, 264.7 ps
+clock_latency_gna_comb_array = 224
+# 0.85 of the clock-tree stage at 0, 130.0 ps
+clock_latency_gna_comb_skew = 110
 
 # Stop a unit without a figure rather than lay it out at 0
 ifeq ($(strip $(clock_latency_$(PNR_UNIT))),)
