@@ -22,7 +22,7 @@ export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 # Keep cells 5 um off the macros. With 2 um the detailed router leaves
 # hundreds of spacing violations at the regfile macros' pins on M4.
-export MACRO_PLACE_HALO = 5 5
+export MACRO_PLACE_HALO = $(or $(halo_$(PNR_UNIT)),5 5)
 export GDS_ALLOW_EMPTY = fake.*
 
 # Core utilization in percent and placement density of each unit
@@ -89,9 +89,71 @@ density_gna_sched = 0.60
 density_gna_edge = 0.60
 density_gna_gather = 0.60
 
+# Units whose macros are moved after macro placement so that their M4 pins
+# lie between the M5 tracks
+align_macros = gna_gather gna_comb_param gna_comb_out gna_comb_wbuf gna_comb_skew
+
+# A wider halo where the channels between regfile macros ran out of tracks at
+# their pins
+halo_gna_comb_wbuf = 10 10
+
 # Clock-tree insertion delay of each unit in ps, which the constraints give
 # the port clock. Each figure is the least insertion delay at the register
-# clock pins over WC and BC, from the run named beside it.
+# clock pins over WC and BC (at BC in every unit) of the run named above it,
+# rounded down, or a share of it. The tree moves with the figure by up to
+# 25 ps, so a figure from the clock-tree stage of make pnr PNR_TARGET=cts at 0,
+# or from an earlier layout, can exceed the least delay of the next layout,
+# which check_reports.py fails.
+
+# Clock-tree stage at 0, 74.8 ps
+clock_latency_gna_cmd = 74
+# Layout at 117, 96.2 ps
+clock_latency_gna_mem = 96
+# Layout at 102, 96.1 ps
+clock_latency_gna_sched = 96
+# Clock-tree stage at 0, 196.0 ps
+clock_latency_gna_abc = 196
+# Clock-tree stage at 0, 140.8 ps
+clock_latency_gna_edge = 140
+# Clock-tree stage at 0, 266.3 ps
+clock_latency_gna_gather = 266
+# Layout at 160, 141.9 ps
+clock_latency_gna_simd_core = 141
+# Layout at 127, 120.3 ps
+clock_latency_gna_simd_merge = 120
+# Layout at 48, 45.2 ps
+clock_latency_gna_simd_requant = 45
+# Clock-tree stage at 0, 89.1 ps
+clock_latency_gna_simd_bias = 89
+# Clock-tree stage at 0, 224.4 ps
+clock_latency_gna_simd_final = 224
+
+# The gna_comb modules take 0.85 of the clock-tree stage, since the trees of
+# the other layouts ended up to 12% shorter than at that stage
+# 0.85 of the clock-tree stage at 0, 34.7 ps
+clock_latency_gna_comb_pe = 29
+# 0.85 of the clock-tree stage at 0, 49.2 ps
+clock_latency_gna_comb_lane = 41
+# 0.85 of the clock-tree stage at 0, 43.3 ps
+clock_latency_gna_comb_loader = 36
+# 0.85 of the clock-tree stage at 0, 48.8 ps
+clock_latency_gna_comb_sched = 41
+# 0.85 of the clock-tree stage at 0, 31.7 ps
+clock_latency_gna_comb_fetch = 26
+# 0.85 of the clock-tree stage at 0, 45.9 ps
+clock_latency_gna_comb_bypass = 39
+# 0.85 of the clock-tree stage at 0, 73.4 ps
+clock_latency_gna_comb_deskew = 62
+# Layout at 102, 101.5 ps, less 5%
+clock_latency_gna_comb_out = 96
+# 0.85 of the clock-tree stage at 0, 144.2 ps
+clock_latency_gna_comb_wbuf = 122
+# 0.85 of the clock-tree stage at 0, 94.6 ps
+clock_latency_gna_comb_param = 80
+# 0.85 of the clock-tree stage at 0, 264.7 ps
+clock_latency_gna_comb_array = 224
+# 0.85 of the clock-tree stage at 0, 130.0 ps
+clock_latency_gna_comb_skew = 110
 
 # Stop a unit without a figure rather than lay it out at 0
 ifeq ($(strip $(clock_latency_$(PNR_UNIT))),)
@@ -114,3 +176,4 @@ export HOLD_SLACK_MARGIN = 10
 export POST_CTS_TCL = $(PNR_SCRIPTS)/hold_repair.tcl
 export POST_GLOBAL_ROUTE_TCL = $(PNR_SCRIPTS)/hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_SCRIPTS)/signoff_report.tcl
+export POST_MACRO_PLACE_TCL = $(if $(filter $(PNR_UNIT),$(align_macros)),$(PNR_SCRIPTS)/macro_align.tcl)
