@@ -363,7 +363,7 @@ module gna_tb;
   // Read IDs that a weight quota allows, 0 counting as 1 and values above 64 as 64
   function automatic int unsigned weight_limit(logic [QuotaWidth-1:0] quota);
     int unsigned allowed;
-    allowed = (quota == '0) ? 1 : (quota > QuotaMax) ? QuotaMax : int'(quota);
+    allowed = (quota == '0) ? 1 : (int'(quota) > QuotaMax) ? QuotaMax : int'(quota);
     return (allowed < WeightClientIds) ? allowed : WeightClientIds;
   endfunction
 
