@@ -71,16 +71,16 @@ clock_latency_gna_comb_pe = 32
 clock_latency_gna_comb_lane = 46
 # Clock-tree stage at 0, 43.3 ps
 clock_latency_gna_comb_loader = 43
-# Layout at 46, 45.6 ps
-clock_latency_gna_comb_sched = 45
+# Layout at 45, 44.6 ps
+clock_latency_gna_comb_sched = 44
 # Clock-tree stage at 0, 31.7 ps
 clock_latency_gna_comb_fetch = 31
 # Layout at 45, 44.6 ps
 clock_latency_gna_comb_bypass = 44
 # Layout at 119, 100.4 ps
 clock_latency_gna_comb_out = 100
-# Clock-tree stage at 0, 132.5 ps
-clock_latency_gna_comb_wbuf = 132
+# 0.85 of the clock-tree stage at 0, 144.2 ps, which the two attempts used
+clock_latency_gna_comb_wbuf = 122
 
 density_gna_cmd = 0.60
 density_gna_abc = 0.60
@@ -91,7 +91,7 @@ density_gna_gather = 0.60
 
 # Units whose macros are moved after macro placement so that their M4 pins
 # lie between the M5 tracks
-align_macros = gna_gather gna_comb_param gna_comb_out gna_comb_wbuf gna_comb_skew
+align_macros = gna_gather gna_comb_out gna_comb_wbuf
 
 # A wider halo where the channels between regfile macros ran out of tracks at
 # their pins
@@ -127,33 +127,6 @@ clock_latency_gna_simd_requant = 45
 clock_latency_gna_simd_bias = 89
 # Clock-tree stage at 0, 224.4 ps
 clock_latency_gna_simd_final = 224
-
-# The gna_comb modules take 0.85 of the clock-tree stage, since the trees of
-# the other layouts ended up to 12% shorter than at that stage
-# 0.85 of the clock-tree stage at 0, 34.7 ps
-clock_latency_gna_comb_pe = 29
-# 0.85 of the clock-tree stage at 0, 49.2 ps
-clock_latency_gna_comb_lane = 41
-# 0.85 of the clock-tree stage at 0, 43.3 ps
-clock_latency_gna_comb_loader = 36
-# 0.85 of the clock-tree stage at 0, 48.8 ps
-clock_latency_gna_comb_sched = 41
-# 0.85 of the clock-tree stage at 0, 31.7 ps
-clock_latency_gna_comb_fetch = 26
-# 0.85 of the clock-tree stage at 0, 45.9 ps
-clock_latency_gna_comb_bypass = 39
-# 0.85 of the clock-tree stage at 0, 73.4 ps
-clock_latency_gna_comb_deskew = 62
-# Layout at 102, 101.5 ps, less 5%
-clock_latency_gna_comb_out = 96
-# 0.85 of the clock-tree stage at 0, 144.2 ps
-clock_latency_gna_comb_wbuf = 122
-# 0.85 of the clock-tree stage at 0, 94.6 ps
-clock_latency_gna_comb_param = 80
-# 0.85 of the clock-tree stage at 0, 264.7 ps
-clock_latency_gna_comb_array = 224
-# 0.85 of the clock-tree stage at 0, 130.0 ps
-clock_latency_gna_comb_skew = 110
 
 # Stop a unit without a figure rather than lay it out at 0
 ifeq ($(strip $(clock_latency_$(PNR_UNIT))),)
