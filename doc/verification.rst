@@ -229,8 +229,8 @@ a seed derived from its name and printed with it) and reports line and branch
 coverage per unit, without the testbench and checker files.
 ``dv/coverage/exclusions.txt`` lists each excluded point with its reason. The
 target is 90% of lines and branches, and the last run measured 99.8% of lines
-(3,604 of 3,611) and 99.4% of branches (1,223 of 1,230), with 11 points
-excluded by 8 rules. Of the testbench's 45 cover points and bins, 39 were hit. The six
+(3,661 of 3,668) and 99.4% of branches (1,243 of 1,250), with 11 points
+excluded by 8 rules. Of the testbench's 50 cover points and bins, 44 were hit. The six
 missed ones are the multi-beat write bursts and EXOKAY responses described
 above.
 
