@@ -4,11 +4,14 @@ module gna_comb_skew_checker
   import gna_pkg::*;
 #(
     parameter int unsigned Dim = ArrayDim,
-    localparam int unsigned RowWidth = $clog2(Dim)
+    localparam int unsigned RowWidth = $clog2(Dim),
+    localparam int unsigned AgeWidth = $clog2(Dim + 1)
 ) (
     input logic                 clk_i,
     input logic                 rst_ni,
     input logic                 flush_i,
+    input logic                 feed_valid_i,
+    input logic                 feed_first_i,
     input logic                 fill_i,
     input logic  [RowWidth-1:0] fill_row_i,
     input beat_t                fill_data_i,
@@ -27,8 +30,26 @@ module gna_comb_skew_checker
 
   localparam int unsigned Banks = 2;
 
-  beat_t [Dim-1:0] filled_q;
-  logic  [Dim-1:0] bank_rows[Banks];
+  beat_t [     Dim-1:0] filled_q;
+  logic  [     Dim-1:0] bank_rows   [Banks];
+  logic  [AgeWidth-1:0] group_age_q;
+
+  // Count the cycles since the first step of the last group, up to Dim
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      group_age_q <= AgeWidth'(Dim);
+    end else if (feed_valid_i && feed_first_i) begin
+      group_age_q <= AgeWidth'(1);
+    end else if (group_age_q != AgeWidth'(Dim)) begin
+      group_age_q <= group_age_q + 1'b1;
+    end
+  end
+
+  // Groups reach the feed at least Dim cycles apart, so that at most two rows of a bank
+  // take in one cycle
+  groups_apart :
+  assert property (feed_valid_i && feed_first_i && !flush_i |-> group_age_q == AgeWidth'(Dim))
+  else $error("gna_comb_skew: group started %0d cycles after the one before", group_age_q);
 
   // Keep the last block filled into each row
   always_ff @(posedge clk_i) begin
