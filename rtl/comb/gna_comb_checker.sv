@@ -2,7 +2,9 @@
 
 module gna_comb_checker
   import gna_pkg::*;
-(
+#(
+    localparam int unsigned ColBlockWidth = $clog2(MaxOutputs / ArrayDim + 1)
+) (
     input logic                          clk_i,
     input logic                          rst_ni,
     input logic                          stop_i,
@@ -12,6 +14,7 @@ module gna_comb_checker
     input pass_cfg_t                     cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                          comb_idle_i,
+    input logic      [ColBlockWidth-1:0] col_blocks_i,
     input logic                          perf_array_en_i,
     input logic                          perf_mac_i,
     // ABC
@@ -106,6 +109,48 @@ module gna_comb_checker
   assert property (tile_held_i |-> !comb_idle_i)
   else $error("gna_comb: idle while holding a tile");
 
+  // What the proof of the array feed assumes of its configuration and tiles
+  localparam int unsigned BlockShift = $clog2(BlockBytes);
+  localparam logic [FeatureWidth-1:0] BlockRound = FeatureWidth'(BlockBytes - 1);
+
+  logic                       array_tile;
+  logic [BlockCountWidth-1:0] row_blocks;
+
+  assign array_tile = tile_held_i && (cfg_i.comb_mode != COMB_BYPASS);
+  assign row_blocks = BlockCountWidth'((cfg_i.features + BlockRound) >> BlockShift);
+
+  array_row_length :
+  assert property (array_tile |-> (cfg_i.features[3:0] == '0)
+                   && (cfg_i.features >= FeatureWidth'(16))
+                   && (cfg_i.features <= FeatureWidth'(MaxFeatures))
+                   && (cfg_i.blocks_per_row == row_blocks))
+  else
+    $error(
+        "gna_comb: array pass of %0d features in %0d blocks", cfg_i.features, cfg_i.blocks_per_row
+    );
+
+  array_col_blocks :
+  assert property (array_tile |-> (col_blocks_i != '0)
+                   && (col_blocks_i <= ColBlockWidth'(MaxOutputs / ArrayDim)))
+  else $error("gna_comb: array pass of %0d column blocks", col_blocks_i);
+
+  // The loader's column blocks follow a cycle after the flush
+  config_held :
+  assert property (!comb_idle_i && !stop_i && !pass_start_i |=> stop_i || pass_start_i || ($stable(
+      cfg_i.features
+  ) && $stable(
+      cfg_i.blocks_per_row
+  ) && $stable(
+      cfg_i.comb_mode
+  ) && $stable(
+      col_blocks_i
+  )))
+  else $error("gna_comb: pass configuration changed while the engine was busy");
+
+  tile_not_empty :
+  assert property (tile_valid_i |-> tile_vertices_i != '0)
+  else $error("gna_comb: tile without vertices");
+
   // The array is switched off once the last operands have drained
   logic [6:0] quiet_q;
 
@@ -175,6 +220,7 @@ bind gna_comb gna_comb_checker u_comb_checker (
     .pass_start_i     (pass_start),
     .cfg_i            (pass_cfg),
     .comb_idle_i      (ctrl.comb_idle),
+    .col_blocks_i     (col_blocks),
     .perf_array_en_i  (ctrl.perf_array_en),
     .perf_mac_i       (ctrl.perf_mac),
     .tile_valid_i     (abc.tile_valid),
