@@ -184,8 +184,8 @@ above.
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys on three parts at small sizes, each property
-also written as a concurrent assertion in the unit's bound checker:
+``make formal`` runs SymbiYosys on four parts, each property also written as a
+concurrent assertion in the unit's bound checker:
 
 * the buffer coordinator with 16-block banks: a bank is written only while
   filling and read only while draining, never both in one cycle, and never two
@@ -198,6 +198,25 @@ also written as a concurrent assertion in the unit's bound checker:
   flight, the pool's outstanding count equals the IDs in flight, and an ID is
   offered exactly when one is free (PDR, complete). The harness assumes what
   the memory interface's checker asserts, that only IDs in flight return.
+* the array feed, that is the combination scheduler, its fetch and the skew
+  buffers together: vertex groups reach the feed at least Dim cycles apart, a
+  row read early from its RAM bank is not refilled before it takes its block,
+  no row is read or takes a block before its fill, and each bank serves one row
+  in a cycle, the early read in a cycle when its bank is free (k-induction,
+  complete, at the shipped Dim of 32 and at 8), with two cover tasks.
+
+The feed proof runs at the shipped Dim of 32 because an early read needs two
+rows of one bank to take a block in the same cycle. With rows on the
+16-feature grid this happens only in arrays of 18 rows or more, so the run at
+Dim 8 holds no early read. Invariants on the registers of the three units make
+the properties inductive, so a change to those registers needs a change to the
+harness. The harness assumes only what the command unit, the loader and the ABC
+guarantee, and the engine's checker asserts each of these in simulation: rows
+of 16 to 4,096 features in steps of 16 with the blocks per row derived from
+them, 1 to 32 column blocks, tiles of at least one vertex, and a configuration
+that changes only while the engine is idle or flushed. The cover tasks reach
+groups exactly Dim cycles apart and an early read, each in a pass of two
+groups.
 
 Storage list
 ------------
