@@ -6,7 +6,8 @@ module gna_comb_skew_checker
     parameter int unsigned Dim = ArrayDim,
     localparam int unsigned RowWidth = $clog2(Dim),
     localparam int unsigned CountWidth = $clog2(Dim + 1),
-    localparam int unsigned StepWidth = 9 + CountWidth
+    localparam int unsigned StepWidth = 9 + CountWidth,
+    localparam int unsigned AgeWidth = $clog2(Dim + 1)
 ) (
     input logic                                  clk_i,
     input logic                                  rst_ni,
@@ -41,8 +42,28 @@ module gna_comb_skew_checker
 
   localparam int unsigned Banks = 2;
 
-  beat_t [Dim-1:0] filled_q;
-  logic  [Dim-1:0] bank_rows[Banks];
+  beat_t [     Dim-1:0] filled_q;
+  logic  [     Dim-1:0] bank_rows   [Banks];
+  logic  [AgeWidth-1:0] group_age_q;
+
+  // Count the cycles since the first step of the last group, up to Dim, leaving out the
+  // held cycles. The scheduler's gap stops in a weight wait, and the hold removes exactly
+  // those cycles from the feed.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      group_age_q <= AgeWidth'(Dim);
+    end else if (feed_valid_i && feed_first_i) begin
+      group_age_q <= AgeWidth'(1);
+    end else if ((group_age_q != AgeWidth'(Dim)) && !bank_hold_q) begin
+      group_age_q <= group_age_q + 1'b1;
+    end
+  end
+
+  // Groups reach the feed at least Dim cycles apart that are not held, so that at most two
+  // rows of a bank take in one cycle
+  groups_apart :
+  assert property (feed_valid_i && feed_first_i && !flush_i |-> group_age_q == AgeWidth'(Dim))
+  else $error("gna_comb_skew: group started %0d cycles after the one before", group_age_q);
 
   // Keep the last block filled into each row
   always_ff @(posedge clk_i) begin
