@@ -94,6 +94,8 @@ formal:
 	cd formal/sched && for task in prove prove_full cover; do \
 	  sby -f sched_split.sby -d $(CURDIR)/$(BUILD)/formal/sched_$$task $$task || exit 1; done
 	cd formal/mem && sby -f id_pool.sby -d $(CURDIR)/$(BUILD)/formal/id_pool prove
+	cd formal/comb && for task in prove prove_small cover_groups cover_early cover_hold; do \
+	  sby -f feed.sby -d $(CURDIR)/$(BUILD)/formal/feed_$$task $$task || exit 1; done
 
 # Full-size synthesis and timing, see tools/README.rst
 synth: | $(BUILD)

@@ -251,25 +251,33 @@ concurrent assertion in the unit's bound checker:
   flight, the pool's outstanding count equals the IDs in flight, and an ID is
   offered exactly when one is free (PDR, complete). The harness assumes what
   the memory interface's checker asserts, that only IDs in flight return.
-* the array feed, that is the combination scheduler, its fetch and the skew
-  buffers together: vertex groups reach the feed at least Dim cycles apart, a
-  row read early from its RAM bank is not refilled before it takes its block,
-  no row is read or takes a block before its fill, and each bank serves one row
-  in a cycle, the early read in a cycle when its bank is free (k-induction,
-  complete, at the shipped Dim of 32 and at 8), with two cover tasks.
+* the array feed, that is the combination scheduler, its fetch, the array hold
+  and the skew buffers together: vertex groups reach the feed at least Dim
+  cycles apart that are not held, a row read early from its RAM bank is not
+  refilled before it takes its block, no row is read or takes a block before
+  its fill, and each bank serves one row in a cycle, the early read in a cycle
+  when its bank is free (k-induction at depth 4, complete, at the shipped Dim
+  of 32 and at 8), with three cover tasks.
 
 The feed proof runs at the shipped Dim of 32 because an early read needs two
 rows of one bank to take a block in the same cycle. With rows on the
 16-feature grid this happens only in arrays of 18 rows or more, so the run at
-Dim 8 holds no early read. Invariants on the registers of the three units make
-the properties inductive, so a change to those registers needs a change to the
-harness. The harness assumes only what the command unit, the loader and the ABC
-guarantee, and the engine's checker asserts each of these in simulation: rows
-of 16 to 4,096 features in steps of 16 with the blocks per row derived from
-them, 1 to 32 column blocks, tiles of at least one vertex, and a configuration
-that changes only while the engine is idle or flushed. The cover tasks reach
-groups exactly Dim cycles apart and an early read, each in a pass of two
-groups.
+Dim 8 holds no early read. The hold sits between the scheduler and the skew
+buffers as in the engine, and the scheduler's weight wait is left free. The
+scheduler's gap stops in a weight wait, and the skew buffers stop in exactly
+those cycles three cycles later, so group spacing is counted in cycles that are
+not held, as the skew checker counts it in simulation. Invariants on the
+registers of the four units make the properties inductive, so a change to those
+registers needs a change to the harness. They state the skew buffers and the
+fetch against the scheduler's state of three cycles before, which the harness
+keeps in a delay line, so the induction looks four cycles deep. The harness
+assumes only what the command unit, the loader and the ABC guarantee, and the
+engine's checker asserts each of these in simulation: rows of 16 to 4,096
+features in steps of 16 with the blocks per row derived from them, 1 to 32
+column blocks, tiles of at least one vertex, and a configuration that changes
+only while the engine is idle or flushed. The cover tasks reach groups exactly
+Dim cycles apart and an early read, each in a pass of two groups without weight
+waits, and an early read whose take waits in a hold.
 
 Storage list
 ------------

@@ -50,33 +50,45 @@ module gna_comb_feed_formal
   localparam logic [1:0] TileIdle = 2'd0;
   localparam logic [1:0] TileRun = 2'd2;
 
-  logic [BlockCountWidth-1:0] blocks;
-  logic                       tile_push;
-  logic                       sched_room;
-  logic                       fetch_held;
-  logic [            Dim-1:0] row_busy;
-  logic                       reserve;
-  logic [       RowWidth-1:0] reserve_row;
-  logic                       fill;
-  logic [       RowWidth-1:0] fill_row;
-  logic                       row0_ready;
-  logic                       underrun;
-  logic                       weight_wait;
-  logic                       feed_valid;
-  logic                       feed_first;
-  logic                       feed_last;
-  logic [                5:0] feed_byte;
-  logic [     CountWidth-1:0] feed_count;
-  logic                       desc_push;
-  logic [      TileWidth-1:0] desc_offset;
-  logic [  ColBlockWidth-1:0] desc_col_block;
-  logic [     CountWidth-1:0] desc_count;
-  logic                       desc_tile_last;
+  logic [ BlockCountWidth-1:0] blocks;
+  logic                        tile_push;
+  logic                        sched_room;
+  logic                        fetch_held;
+  logic [             Dim-1:0] row_busy;
+  logic                        reserve;
+  logic [        RowWidth-1:0] reserve_row;
+  logic                        fill;
+  logic [        RowWidth-1:0] fill_row;
+  logic                        row0_ready;
+  logic                        underrun;
+  logic                        weight_wait;
+  logic                        sched_feed_valid;
+  logic                        sched_feed_first;
+  logic                        sched_feed_last;
+  logic [                 5:0] sched_feed_byte;
+  logic [      CountWidth-1:0] sched_feed_count;
+  logic                        sched_weight_read;
+  logic                        sched_weight_half;
+  logic [WeightIndexWidth-1:0] sched_weight_index;
+  logic                        sched_mark;
+  logic [   ColBlockWidth-1:0] sched_mark_col_block;
+  logic                        sched_release;
+  logic [             Dim-1:0] row_hold;
+  logic                        feed_valid;
+  logic                        feed_first;
+  logic                        feed_last;
+  logic [                 5:0] feed_byte;
+  logic [      CountWidth-1:0] feed_count;
+  logic                        desc_push;
+  logic [       TileWidth-1:0] desc_offset;
+  logic [   ColBlockWidth-1:0] desc_col_block;
+  logic [      CountWidth-1:0] desc_count;
+  logic                        desc_tile_last;
 
   // Take the blocks per row as the command unit derives them from the row length
   assign blocks = BlockCountWidth'((features_i + FeatureWidth'(BlockSteps - 1)) >> StepBits);
 
-  // The three units share one flush, as the engine's equal copies of the pass control give.
+  // The four units share one flush, as the engine's equal copies of the pass control give.
   // The ports left open carry addresses and data, which no property reads.
   /* verilator lint_off PINCONNECTEMPTY */
   gna_comb_fetch #(
@@ -127,7 +139,7 @@ module gna_comb_feed_formal
       .resident_i        (resident_i),
       .frontier_i        (frontier_i),
       .advance_i         (advance_i),
-      .beat_release_o    (),
+      .beat_release_o    (sched_release),
       .weight_wait_o     (weight_wait),
       .row0_ready_i      (row0_ready),
       .row_credit_i      (row_credit_i),
@@ -144,17 +156,53 @@ module gna_comb_feed_formal
       .desc_last_block_o (),
       .desc_tile_last_o  (desc_tile_last),
       .desc_room_i       (desc_room_i),
-      .feed_valid_o      (feed_valid),
-      .feed_first_o      (feed_first),
-      .feed_last_o       (feed_last),
-      .feed_byte_o       (feed_byte),
-      .feed_count_o      (feed_count),
-      .weight_read_o     (),
-      .weight_half_o     (),
-      .weight_index_o    (),
-      .mark_o            (),
-      .mark_col_block_o  (),
+      .feed_valid_o      (sched_feed_valid),
+      .feed_first_o      (sched_feed_first),
+      .feed_last_o       (sched_feed_last),
+      .feed_byte_o       (sched_feed_byte),
+      .feed_count_o      (sched_feed_count),
+      .weight_read_o     (sched_weight_read),
+      .weight_half_o     (sched_weight_half),
+      .weight_index_o    (sched_weight_index),
+      .mark_o            (sched_mark),
+      .mark_col_block_o  (sched_mark_col_block),
       .idle_o            ()
+  );
+
+  gna_comb_hold #(
+      .Dim             (Dim),
+      .WeightIndexWidth(WeightIndexWidth)
+  ) u_hold (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush_i),
+      .weight_wait_i   (weight_wait),
+      .feed_valid_i    (sched_feed_valid),
+      .feed_first_i    (sched_feed_first),
+      .feed_last_i     (sched_feed_last),
+      .feed_byte_i     (sched_feed_byte),
+      .feed_count_i    (sched_feed_count),
+      .weight_read_i   (sched_weight_read),
+      .weight_half_i   (sched_weight_half),
+      .weight_index_i  (sched_weight_index),
+      .mark_i          (sched_mark),
+      .mark_col_block_i(sched_mark_col_block),
+      .beat_release_i  (sched_release),
+      .feed_valid_o    (feed_valid),
+      .feed_first_o    (feed_first),
+      .feed_last_o     (feed_last),
+      .feed_byte_o     (feed_byte),
+      .feed_count_o    (feed_count),
+      .weight_read_o   (),
+      .weight_half_o   (),
+      .weight_index_o  (),
+      .mark_o          (),
+      .mark_col_block_o(),
+      .beat_release_o  (),
+      .row_hold_o      (row_hold),
+      .col_hold_o      (),
+      .param_hold_o    (),
+      .deskew_hold_o   ()
   );
 
   gna_comb_skew #(
@@ -163,6 +211,7 @@ module gna_comb_feed_formal
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .flush_i      (flush_i),
+      .hold_i       (row_hold),
       .feed_valid_i (feed_valid),
       .feed_first_i (feed_first),
       .feed_last_i  (feed_last),
@@ -240,16 +289,19 @@ module gna_comb_feed_formal
   // Step, group and tile trackers
   logic                     first_step;
   logic                     take_step;
+  logic                     array_first_step;
   logic [FirstAgeWidth-1:0] first_age_q;
   logic [     AgeWidth-1:0] take_age_q;
   logic [     AgeWidth-1:0] take2_age_q;
 
-  assign first_step = feed_valid && feed_first;
-  assign take_step  = feed_valid && (feed_byte == '0);
+  assign first_step       = sched_feed_valid && sched_feed_first;
+  assign take_step        = sched_feed_valid && (sched_feed_byte == '0);
+  assign array_first_step = feed_valid && feed_first;
 
-  // Count the cycles since the last first step of a group and since the last two block steps,
-  // up to one past the skew pipeline and up to a block, so that each age names the pipeline
-  // stage of its step
+  // Count the cycles since the scheduler's last first step of a group and since its last two
+  // block steps, leaving out its weight waits, up to one past the skew pipeline and up to a
+  // block. The hold stops the skew buffers in exactly those cycles, three cycles later, so
+  // each age three cycles back names the pipeline stage of its step.
   always_ff @(posedge clk_i) begin
     if (clear) begin
       first_age_q <= FirstAgeWidth'(Dim + 1);
@@ -258,13 +310,13 @@ module gna_comb_feed_formal
     end else begin
       if (first_step) begin
         first_age_q <= FirstAgeWidth'(1);
-      end else if (first_age_q != FirstAgeWidth'(Dim + 1)) begin
+      end else if ((first_age_q != FirstAgeWidth'(Dim + 1)) && !weight_wait) begin
         first_age_q <= first_age_q + 1'b1;
       end
       if (take_step) begin
         take_age_q  <= AgeWidth'(1);
         take2_age_q <= (take_age_q == AgeWidth'(BlockSteps)) ? take_age_q : take_age_q + 1'b1;
-      end else begin
+      end else if (!weight_wait) begin
         if (take_age_q != AgeWidth'(BlockSteps)) begin
           take_age_q <= take_age_q + 1'b1;
         end
@@ -319,85 +371,17 @@ module gna_comb_feed_formal
     end
   end
 
-  logic [Dim-1:0] early_q;
+  logic [Dim-1:0] early_wait_q;
   logic           cleared_q;
 
-  // Follow the early reads
+  // Follow each early read until its row takes the block
   always_ff @(posedge clk_i) begin
-    early_q   <= clear ? '0 : u_skew.early;
-    cleared_q <= clear;
+    early_wait_q <= clear ? '0 : (early_wait_q & ~u_skew.take_held) | u_skew.early;
+    cleared_q    <= clear;
   end
-
-  // Properties
-  logic [Dim-1:0] bank_rows[Banks];
-
-  for (genvar r = 0; r < Dim; r++) begin : g_bank_rows
-    assign bank_rows[0][r] = (r % Banks == 0);
-    assign bank_rows[1][r] = (r % Banks == 1);
-  end
-
-  always_comb begin
-    if (live) begin
-      // Vertex groups reach the feed at least Dim cycles apart
-      if (first_step) begin
-        groups_apart : assert (first_age_q >= FirstAgeWidth'(Dim));
-      end
-      // A row read early is not refilled before it takes its block
-      if (fill) begin
-        early_not_refilled : assert (!early_q[fill_row]);
-      end
-      // A flush also drops the fetch's reads in flight
-      if (cleared_q) begin
-        no_fill_after_flush : assert (!fill);
-      end
-      // No row is read or takes a block before its fill
-      prefetch_in_time : assert (!underrun);
-    end
-  end
-
-  // Each bank serves one row per cycle, and the early read finds its bank free
-  for (genvar b = 0; b < Banks; b++) begin : g_bank
-    logic [Dim-1:0] late_rows;
-
-    assign late_rows = u_skew.late & bank_rows[b];
-
-    always_comb begin
-      if (live) begin
-        one_late_read : assert ((late_rows & (late_rows - 1'b1)) == '0);
-        early_read_free : assert (!u_skew.clash[b] || (late_rows == '0));
-      end
-    end
-  end
-
-`ifdef COVER_FEATURES
-  // Narrow the environment to one pass of two groups, so that the covers are found quickly
-  always_comb begin
-    if (started_q) begin
-      assume (rst_ni && !flush_i);
-    end
-    assume (enable_i && (features_i == FeatureWidth'(`COVER_FEATURES)));
-    assume (col_blocks_i == ColBlockWidth'(1));
-    assume (tile_valid_i && (tile_vertices_i == TileWidth'(Dim + Dim / 2)));
-    assume (tile_first_i == '0);
-    assume (params_ready_i && desc_room_i && !weight_wait);
-    assume ((row_credit_i == 7'd127) && (bitmap_credit_i == 5'd31));
-  end
-
-  // Reach groups exactly Dim cycles apart with rows of 16 features, and an early read with
-  // rows of 80, where the last block step of a group comes 16 cycles before the next group
-  always_comb begin
-    if (live) begin
-`ifdef COVER_GROUPS
-      groups_tight : cover (first_step && (first_age_q == FirstAgeWidth'(Dim)));
-`else
-      early_read : cover (u_skew.early != '0);
-`endif
-    end
-  end
-`endif
 
   // Invariants that make the properties inductive. The views below name registers of the
-  // three units, so a change to those registers needs a change here.
+  // four units, so a change to those registers needs a change here.
   typedef struct packed {
     logic [1:0]                 tile;
     logic [ColBlockWidth-1:0]   col_block;
@@ -437,8 +421,6 @@ module gna_comb_feed_formal
   // Scheduler
   logic                    run;
   logic [FeatureWidth-1:0] step;
-  logic [  SweepWidth-1:0] next_sweep;
-  logic [  SweepWidth-1:0] sweeps_done;
   logic                    tile_idle;
   logic                    tile_run;
   logic [   TileWidth-1:0] tile_size;
@@ -449,10 +431,8 @@ module gna_comb_feed_formal
   logic [   TileWidth-1:0] queue_head;
   logic [   TileWidth-1:0] queue_tail;
 
-  assign run         = feed_valid || weight_wait;
+  assign run         = u_sched.run_q;
   assign step        = u_sched.step_q;
-  assign next_sweep  = SweepWidth'((StepWidth'(step) + StepWidth'(BlockSteps - 1)) >> StepBits);
-  assign sweeps_done = (group_valid_q && run) ? next_sweep : SweepWidth'(blocks);
   assign tile_idle   = (u_sched.tile_state_q == TileIdle);
   assign tile_run    = (u_sched.tile_state_q == TileRun);
   assign tile_size   = u_sched.vertices_q;
@@ -484,15 +464,9 @@ module gna_comb_feed_formal
   assign fetch_read      = u_fetch.read_q[0];
   assign fetch_read_row  = u_fetch.read_row_q[0];
 
-  // Places in the walk: the group the scheduler starts next, the last group started, the
-  // next block to be swept and the block the fetch reserves
-  place_t                  next_group;
-  place_t                  group_last;
-  place_t                  group_first;
-  place_t                  due;
-  place_t                  due_next;
-  place_t                  fetch_place;
-  logic   [CountWidth-1:0] due_rows;
+  // The group the scheduler starts next, and the last block of the last group it started
+  place_t next_group;
+  place_t sched_group_last;
 
   always_comb begin
     next_group      = '0;
@@ -501,15 +475,97 @@ module gna_comb_feed_formal
       next_group.col_block = desc_col_block;
       next_group.offset    = desc_offset;
     end
+    sched_group_last           = '0;
+    sched_group_last.tile      = group_id_q;
+    sched_group_last.col_block = group_col_block_q;
+    sched_group_last.offset    = group_offset_q;
+    sched_group_last.block     = blocks - 1'b1;
+  end
+
+  // The scheduler's state as the skew buffers see it. The hold delays the feed by three
+  // cycles, and the skew buffers stop in the cycles in which the scheduler waited three
+  // cycles before. The skew buffers and the fetch therefore relate to this view as they
+  // would to the scheduler itself without a hold, except that in a held cycle only the
+  // fetch moves.
+  typedef struct packed {
+    logic                     run;
+    logic [FeatureWidth-1:0]  step;
+    logic [FeatureWidth-1:0]  gap;
+    logic                     group_valid;
+    logic [1:0]               group_id;
+    logic [ColBlockWidth-1:0] group_col_block;
+    logic [TileWidth-1:0]     group_offset;
+    logic [CountWidth-1:0]    group_count;
+    place_t                   next_group;
+    logic [FirstAgeWidth-1:0] first_age;
+    logic [AgeWidth-1:0]      take_age;
+    logic [AgeWidth-1:0]      take2_age;
+  } view_t;
+
+  localparam int unsigned HoldLevels = 3;
+
+  view_t                  sched_view;
+  view_t                  reset_view;
+  view_t [HoldLevels-1:0] view_q;
+  view_t                  array;
+
+  always_comb begin
+    sched_view                 = '0;
+    sched_view.run             = run;
+    sched_view.step            = step;
+    sched_view.gap             = u_sched.gap_q;
+    sched_view.group_valid     = group_valid_q;
+    sched_view.group_id        = group_id_q;
+    sched_view.group_col_block = group_col_block_q;
+    sched_view.group_offset    = group_offset_q;
+    sched_view.group_count     = group_count_q;
+    sched_view.next_group      = next_group;
+    sched_view.first_age       = first_age_q;
+    sched_view.take_age        = take_age_q;
+    sched_view.take2_age       = take2_age_q;
+    reset_view                 = '0;
+    reset_view.first_age       = FirstAgeWidth'(Dim + 1);
+    reset_view.take_age        = AgeWidth'(BlockSteps);
+    reset_view.take2_age       = AgeWidth'(BlockSteps);
+  end
+
+  // Delay the view as the hold delays the feed
+  always_ff @(posedge clk_i) begin
+    if (clear) begin
+      view_q <= {HoldLevels{reset_view}};
+    end else begin
+      view_q <= {view_q[HoldLevels-2:0], sched_view};
+    end
+  end
+
+  assign array = view_q[HoldLevels-1];
+
+  logic [SweepWidth-1:0] next_sweep;
+  logic [SweepWidth-1:0] sweeps_done;
+
+  assign next_sweep = SweepWidth'((StepWidth'(array.step) + StepWidth'(BlockSteps - 1))
+                                  >> StepBits);
+  assign sweeps_done = (array.group_valid && array.run) ? next_sweep : SweepWidth'(blocks);
+
+  // Places in the walk, as the skew buffers see them: the last group started, the next block
+  // to be swept and the block the fetch reserves
+  place_t                  group_last;
+  place_t                  group_first;
+  place_t                  due;
+  place_t                  due_next;
+  place_t                  fetch_place;
+  logic   [CountWidth-1:0] due_rows;
+
+  always_comb begin
     group_last           = '0;
-    group_last.tile      = group_id_q;
-    group_last.col_block = group_col_block_q;
-    group_last.offset    = group_offset_q;
+    group_last.tile      = array.group_id;
+    group_last.col_block = array.group_col_block;
+    group_last.offset    = array.group_offset;
     group_last.block     = blocks - 1'b1;
     group_first          = group_last;
     group_first.block    = '0;
-    due                  = next_group;
-    if (group_valid_q && (sweeps_done < SweepWidth'(blocks))) begin
+    due                  = array.next_group;
+    if (array.group_valid && (sweeps_done < SweepWidth'(blocks))) begin
       due       = group_last;
       due.block = BlockCountWidth'(sweeps_done);
     end
@@ -524,6 +580,83 @@ module gna_comb_feed_formal
     end
   end
 
+  // Properties
+  logic [Dim-1:0] bank_rows[Banks];
+
+  for (genvar r = 0; r < Dim; r++) begin : g_bank_rows
+    assign bank_rows[0][r] = (r % Banks == 0);
+    assign bank_rows[1][r] = (r % Banks == 1);
+  end
+
+  always_comb begin
+    if (live) begin
+      // Vertex groups reach the array feed at least Dim cycles apart that are not held
+      if (array_first_step) begin
+        groups_apart : assert (array.first_age >= FirstAgeWidth'(Dim));
+      end
+      // A row read early is not refilled before it takes its block
+      if (fill) begin
+        early_not_refilled : assert (!early_wait_q[fill_row]);
+      end
+      // A flush also drops the fetch's reads in flight
+      if (cleared_q) begin
+        no_fill_after_flush : assert (!fill);
+      end
+      // No row is read or takes a block before its fill
+      prefetch_in_time : assert (!underrun);
+    end
+  end
+
+  // Each bank serves one row per cycle, and the early read finds its bank free
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    logic [Dim-1:0] late_rows;
+
+    assign late_rows = u_skew.late & bank_rows[b];
+
+    always_comb begin
+      if (live) begin
+        one_late_read : assert ((late_rows & (late_rows - 1'b1)) == '0);
+        early_read_free : assert (!u_skew.clash[b] || (late_rows == '0));
+      end
+    end
+  end
+
+`ifdef COVER_FEATURES
+  // Narrow the environment to one pass of two groups, so that the covers are found quickly
+  always_comb begin
+    if (started_q) begin
+      assume (rst_ni && !flush_i);
+    end
+    assume (enable_i && (features_i == FeatureWidth'(`COVER_FEATURES)));
+    assume (col_blocks_i == ColBlockWidth'(1));
+    assume (tile_valid_i && (tile_vertices_i == TileWidth'(Dim + Dim / 2)));
+    assume (tile_first_i == '0);
+    assume (params_ready_i && desc_room_i);
+`ifdef COVER_HOLD
+    // Wait for weights only in the second group, where the early reads come
+    assume (!weight_wait || (group_valid_q && (group_offset_q != '0)));
+`else
+    assume (!weight_wait);
+`endif
+    assume ((row_credit_i == 7'd127) && (bitmap_credit_i == 5'd31));
+  end
+
+  // Reach groups exactly Dim cycles apart with rows of 16 features, and an early read with
+  // rows of 80, where the last block step of a group comes 16 cycles before the next group,
+  // also with the array held between the early read and its take
+  always_comb begin
+    if (live) begin
+`ifdef COVER_GROUPS
+      groups_tight : cover (array_first_step && (array.first_age == FirstAgeWidth'(Dim)));
+`elsif COVER_HOLD
+      early_read_held : cover (u_skew.bank_hold_q && (u_skew.early_q != '0));
+`else
+      early_read : cover (u_skew.early != '0);
+`endif
+    end
+  end
+`endif
+
   assign due_next = next_place(due, tile_size_q[due.tile], blocks, col_blocks_i);
   assign due_rows = group_rows(tile_size_q[due.tile], due.offset);
 
@@ -535,10 +668,10 @@ module gna_comb_feed_formal
 
   assign on_due = (fetch_place == due);
   assign past_due = (fetch_place == due_next) && (fetch_row == '0);
-  assign behind = group_valid_q && (sweeps_done == SweepWidth'(1)) && fetch_held
+  assign behind = array.group_valid && (sweeps_done == SweepWidth'(1)) && fetch_held
                && (fetch_place == group_first) && (fetch_row != '0);
 
-  // Skew pipeline. At most two block steps are in it, the newer at stage take_age_q - 1.
+  // Skew pipeline. At most two block steps are in it, the newer at stage take_age - 1.
   logic [Dim-1:0]                 stage_take;
   logic [Dim-1:0]                 stage_first;
   logic [Dim-1:0][CountWidth-1:0] stage_count;
@@ -556,10 +689,10 @@ module gna_comb_feed_formal
   logic [CountWidth-1:0] new_rows;
   logic [CountWidth-1:0] old_rows;
 
-  assign new_in    = take_age_q <= AgeWidth'(Dim);
-  assign old_in    = take2_age_q <= AgeWidth'(Dim);
-  assign new_stage = take_age_q - 1'b1;
-  assign old_stage = take2_age_q - 1'b1;
+  assign new_in    = array.take_age <= AgeWidth'(Dim);
+  assign old_in    = array.take2_age <= AgeWidth'(Dim);
+  assign new_stage = array.take_age - 1'b1;
+  assign old_stage = array.take2_age - 1'b1;
   assign new_rows  = stage_count[RowWidth'(new_stage)];
   assign old_rows  = stage_count[RowWidth'(old_stage)];
 
@@ -589,33 +722,52 @@ module gna_comb_feed_formal
   logic before_first;
 
   assign due_first = (due.block == '0);
-  assign due_later = group_valid_q && (sweeps_done >= SweepWidth'(1))
+  assign due_later = array.group_valid && (sweeps_done >= SweepWidth'(1))
                   && (sweeps_done < SweepWidth'(blocks));
-  assign before_first = group_valid_q && run && (next_sweep == '0);
+  assign before_first = array.group_valid && array.run && (next_sweep == '0);
 
-  // Trackers
-  logic ages_in_range;
-  logic no_group_idle;
+  // Ages of a view, and a view without a group
+  function automatic logic ages_in_range(view_t view);
+    return (view.first_age >= FirstAgeWidth'(1)) && (view.first_age <= FirstAgeWidth'(Dim + 1))
+        && (view.take_age >= AgeWidth'(1)) && (view.take_age <= AgeWidth'(BlockSteps))
+        && (view.take2_age <= AgeWidth'(BlockSteps))
+        && ((view.take2_age > view.take_age) || (view.take2_age == AgeWidth'(BlockSteps)));
+  endfunction
 
-  assign ages_in_range = (first_age_q >= FirstAgeWidth'(1))
-                      && (first_age_q <= FirstAgeWidth'(Dim + 1))
-                      && (take_age_q >= AgeWidth'(1)) && (take_age_q <= AgeWidth'(BlockSteps))
-                      && (take2_age_q <= AgeWidth'(BlockSteps))
-                      && ((take2_age_q > take_age_q) || (take2_age_q == AgeWidth'(BlockSteps)));
-  assign no_group_idle = !run && (take_age_q == AgeWidth'(BlockSteps))
-                      && (take2_age_q == AgeWidth'(BlockSteps))
-                      && (first_age_q == FirstAgeWidth'(Dim + 1));
+  function automatic logic no_group_idle(view_t view);
+    return !view.run && (view.take_age == AgeWidth'(BlockSteps))
+        && (view.take2_age == AgeWidth'(BlockSteps))
+        && (view.first_age == FirstAgeWidth'(Dim + 1));
+  endfunction
 
-  // Scheduler steps and gap
-  logic [StepWidth-1:0] first_age_min;
-  logic [ AgeWidth-1:0] take_age_min;
-  logic [StepWidth-1:0] gap_sum;
-
-  assign first_age_min = (StepWidth'(step) > StepWidth'(Dim + 1)) ? StepWidth'(Dim + 1)
-                                                                   : StepWidth'(step);
-  assign take_age_min = (step[StepBits-1:0] == '0) ? AgeWidth'(BlockSteps)
-                                                   : AgeWidth'(step[StepBits-1:0]);
-  assign gap_sum = StepWidth'(first_age_q) + StepWidth'(u_sched.gap_q);
+  // Steps and gap of a view
+  function automatic logic steps_in_order(view_t view, logic [FeatureWidth-1:0] row_length);
+    logic [StepWidth-1:0] first_age_min;
+    logic [ AgeWidth-1:0] take_age_min;
+    logic                 ok;
+    first_age_min = (StepWidth'(view.step) > StepWidth'(Dim + 1)) ? StepWidth'(Dim + 1)
+                                                                  : StepWidth'(view.step);
+    take_age_min = (view.step[StepBits-1:0] == '0) ? AgeWidth'(BlockSteps)
+                                                   : AgeWidth'(view.step[StepBits-1:0]);
+    ok = ages_in_range(view);
+    if (!view.group_valid) begin
+      ok &= no_group_idle(view);
+    end
+    if (view.run) begin
+      ok &= view.group_valid && (view.step < row_length);
+    end
+    if (view.group_valid && !view.run) begin
+      ok &= (view.step == row_length - 1'b1) && (view.take_age >= AgeWidth'(16));
+    end
+    if (view.run && (view.step == '0)) begin
+      ok &= (view.first_age >= FirstAgeWidth'(Dim)) && (view.gap >= FeatureWidth'(Dim - 1));
+    end
+    ok &= (StepWidth'(view.first_age) + StepWidth'(view.gap)) >= StepWidth'(Dim - 1);
+    if (view.group_valid && (view.step != '0)) begin
+      ok &= (StepWidth'(view.first_age) >= first_age_min) && (view.take_age >= take_age_min);
+    end
+    return ok;
+  endfunction
 
   // Tile queue and the scheduler's next group
   logic queue_matches;
@@ -630,7 +782,7 @@ module gna_comb_feed_formal
       (tile_remain == tile_size - desc_offset - TileWidth'(desc_count)) &&
       (desc_col_block < col_blocks_i);
   assign group_walk = (next_place(
-      group_last, tile_size_q[group_id_q], blocks, col_blocks_i
+      sched_group_last, tile_size_q[group_id_q], blocks, col_blocks_i
   ) == next_group) && (group_count_q == group_rows(
       tile_size_q[group_id_q], group_offset_q
   )) && (group_tile_last_q == (next_group.tile != group_id_q)) &&
@@ -654,32 +806,52 @@ module gna_comb_feed_formal
   logic [CountWidth-1:0] first_rows_min;
   logic                  first_newest;
 
-  assign first_age_now  = AgeWidth'(first_age_q);
-  assign take_age_seen  = (take_age_q > AgeWidth'(Dim + 1)) ? AgeWidth'(Dim + 1) : take_age_q;
+  assign first_age_now = AgeWidth'(array.first_age);
+  assign take_age_seen = (array.take_age > AgeWidth'(Dim + 1)) ? AgeWidth'(Dim + 1)
+                                                                : array.take_age;
   assign first_rows_min = (due_rows < CountWidth'(3)) ? due_rows : CountWidth'(3);
-  assign first_newest   = (sweeps_done == SweepWidth'(1)) || (blocks == BlockCountWidth'(1));
+  assign first_newest = (sweeps_done == SweepWidth'(1)) || (blocks == BlockCountWidth'(1));
+
+  // A held sweep stops the fetch that trails it, so the fetch can fall up to a row further
+  // behind its own pace while that sweep is in its first rows
+  logic sweep_near;
+
+  assign sweep_near = new_in && (new_stage <= AgeWidth'(3));
+
+  // Hold copies: the skew buffers stop three cycles after each weight wait, and a step that
+  // reaches them is never held
+  logic [HoldLevels-1:0] wait_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      wait_q <= {wait_q[HoldLevels-2:0], weight_wait};
+    end
+  end
 
   always_comb begin
     if (live) begin
-      ages : assert (ages_in_range);
-      if (!group_valid_q) begin
-        no_group : assert (no_group_idle);
-      end
+      hold_group : assert (u_hold.row_group_q == {8{wait_q[0]}});
+      hold_row : assert (u_hold.row_hold_q == {Dim{wait_q[1]}});
+      hold_skew : assert ((u_skew.hold_q == {Dim{wait_q[2]}}) && (u_skew.bank_hold_q == wait_q[2]));
+    end
+  end
 
-      if (run) begin
-        step_in_row : assert (group_valid_q && (step < features_i));
+  for (genvar i = 0; i < HoldLevels; i++) begin : g_level
+    always_comb begin
+      if (live) begin
+        held_feed_empty : assert (!(u_hold.feed_q[i].valid && wait_q[i]));
       end
-      if (group_valid_q && !run) begin
-        group_done : assert ((step == features_i - 1'b1) && (take_age_q >= AgeWidth'(16)));
-      end
-      if (run && (step == '0)) begin
-        gap_before_first :
-        assert ((first_age_q >= FirstAgeWidth'(Dim)) && (u_sched.gap_q >= FeatureWidth'(Dim - 1)));
-      end
-      gap_since_first : assert (gap_sum >= StepWidth'(Dim - 1));
-      if (group_valid_q && (step != '0)) begin
-        first_age_steps : assert (StepWidth'(first_age_q) >= first_age_min);
-        take_age_steps : assert (take_age_q >= take_age_min);
+    end
+  end
+
+  always_comb begin
+    if (live) begin
+      sched_steps : assert (steps_in_order(sched_view, features_i));
+      array_steps : assert (steps_in_order(array, features_i));
+      if (first_step) begin
+        sched_groups_apart : assert (first_age_q >= FirstAgeWidth'(Dim));
       end
 
       tiles_queued : assert (queue_matches);
@@ -699,7 +871,10 @@ module gna_comb_feed_formal
         group_follows : assert (group_walk);
       end
       if (group_valid_q && run) begin
-        group_running : assert (feed_count == group_count_q);
+        group_running : assert (sched_feed_count == group_count_q);
+      end
+      if (array.group_valid && array.run) begin
+        array_group_running : assert (feed_count == array.group_count);
       end
 
       if (fetch_held) begin
@@ -707,16 +882,16 @@ module gna_comb_feed_formal
       end
       fetch_aligned : assert (on_due || past_due || behind);
 
-      if (group_valid_q && new_in && !before_first) begin
-        new_sweep_rows : assert (new_rows == group_count_q);
+      if (array.group_valid && new_in && !before_first) begin
+        new_sweep_rows : assert (new_rows == array.group_count);
       end
-      if (group_valid_q && first_newest) begin
+      if (array.group_valid && first_newest) begin
         new_sweep_first : assert (first_age_now == take_age_seen);
       end
       if (old_in) begin
         old_sweep_last :
-        assert ((first_age_now == take_age_q) && (blocks >= BlockCountWidth'(2))
-                                 && (take2_age_q >= take_age_q + AgeWidth'(16)));
+        assert ((first_age_now == array.take_age) && (blocks >= BlockCountWidth'(2))
+                                 && (array.take2_age >= array.take_age + AgeWidth'(16)));
       end
 
       if (on_due && fetch_held && new_in) begin
@@ -735,23 +910,25 @@ module gna_comb_feed_formal
         assert (new_in && (AgeWidth'(fetch_row) >= new_stage + AgeWidth'(4)));
       end
       if (behind && old_in) begin
-        behind_after_old : assert (old_stage >= AgeWidth'(fetch_row) + 1'b1);
+        behind_after_old :
+        assert ((old_stage >= AgeWidth'(fetch_row)) || (old_stage >= AgeWidth'(old_rows)));
       end
       if (due_first && on_due && fetch_held && (fetch_row != '0) && new_in) begin
-        first_after_sweep : assert (new_stage >= AgeWidth'(fetch_row) + 1'b1);
+        first_after_sweep :
+        assert ((new_stage >= AgeWidth'(fetch_row)) || (new_stage >= AgeWidth'(new_rows)));
       end
       if (before_first) begin
         first_ready :
-        assert (u_skew.ready_q[0] && reserved_ahead[0] && (take_age_q >= AgeWidth'(16)));
+        assert (u_skew.ready_q[0] && reserved_ahead[0] && (array.take_age >= AgeWidth'(16)));
       end
       if (due_first && on_due && fetch_held && reserved_ahead[0] && u_skew.ready_q[0]) begin
-        first_rows_reserved : assert (CountWidth'(fetch_row) >= first_rows_min);
+        first_rows_reserved : assert ((CountWidth'(fetch_row) >= first_rows_min) || sweep_near);
       end
       if (due_first && on_due && fetch_held && reserved_ahead[0] && filling[0]) begin
-        first_rows_filling : assert (fetch_row >= RowWidth'(2));
+        first_rows_filling : assert ((fetch_row >= RowWidth'(2)) || sweep_near);
       end
       if (due_later && on_due && fetch_held) begin
-        later_rows_reserved : assert (take_age_q <= AgeWidth'(fetch_row) + AgeWidth'(FetchLag));
+        later_rows_reserved : assert (array.take_age <= AgeWidth'(fetch_row) + AgeWidth'(FetchLag));
       end
     end
   end
@@ -759,7 +936,8 @@ module gna_comb_feed_formal
   for (genvar i = 0; i < Dim; i++) begin : g_stage_invariant
     logic take_here;
 
-    assign take_here = (take_age_q == AgeWidth'(i + 1)) || (take2_age_q == AgeWidth'(i + 1));
+    assign take_here = (array.take_age == AgeWidth'(i + 1))
+                    || (array.take2_age == AgeWidth'(i + 1));
 
     always_comb begin
       if (live) begin
@@ -767,7 +945,7 @@ module gna_comb_feed_formal
         if (stage_take[i]) begin
           stage_rows : assert ((stage_count[i] != '0) && (stage_count[i] <= CountWidth'(Dim)));
         end
-        stage_first_step : assert (stage_first[i] == (first_age_q == FirstAgeWidth'(i + 1)));
+        stage_first_step : assert (stage_first[i] == (array.first_age == FirstAgeWidth'(i + 1)));
       end
     end
   end
@@ -788,7 +966,7 @@ module gna_comb_feed_formal
         if (filling_next[r] || filling[r]) begin
           row_one_read : assert (row_busy[r] && !(filling_next[r] && filling[r]));
         end
-        if (new_pending[r] && (first_age_now != take_age_q)) begin
+        if (new_pending[r] && (first_age_now != array.take_age)) begin
           later_sweep_ready : assert (u_skew.ready_q[r]);
         end
         if (old_pending[r]) begin
@@ -801,17 +979,25 @@ module gna_comb_feed_formal
           new_fill : assert (AgeWidth'(r) >= new_stage + AgeWidth'(2));
         end
         if (first_block_fill) begin
-          first_fill : assert (!(filling_next[r] && (r < 2)) && !(filling[r] && (r < 1)));
+          first_fill :
+          assert (sweep_near || (!(filling_next[r] && (r < 2)) && !(filling[r] && (r < 1))));
         end
         if (due_later && filling_next[r]) begin
-          later_fill_next : assert (take_age_q <= AgeWidth'(r + FetchLag + 1));
+          later_fill_next : assert (array.take_age <= AgeWidth'(r + FetchLag + 1));
         end
         if (due_later && filling[r]) begin
-          later_fill : assert (take_age_q <= AgeWidth'(r + FetchLag + 2));
+          later_fill : assert (array.take_age <= AgeWidth'(r + FetchLag + 2));
         end
-        if (early_q[r]) begin
+        if (u_skew.early_q[r]) begin
           early_from_old : assert (old_pending[r] && (old_stage == AgeWidth'(r - 1)));
         end
+        if (early_wait_q[r]) begin
+          early_wait_ready : assert (u_skew.ready_q[r]);
+        end
+        // A hold keeps the early read of the higher of two rows that take together next
+        early_for_clash :
+        assert (u_skew.early_q[r] == (u_skew.take_next[r] && (r > 1) && (
+            (u_skew.take_next & bank_rows[r%Banks] & ~Dim'(1) & ((Dim'(1) << r) - 1'b1)) != '0)));
       end
     end
   end
