@@ -246,7 +246,7 @@ concurrent assertion in the unit's bound checker:
 * the split slot table: the retired count never exceeds the planned count, a
   segment is finalized only when they are equal and exactly once, and a slot is
   reused only after its final (k-induction at depth 12, complete, with four and
-  with eight slots), with a cover task;
+  with sixteen slots), with a cover task;
 * the read ID pool with four IDs: an ID is never handed out while it is in
   flight, the pool's outstanding count equals the IDs in flight, and an ID is
   offered exactly when one is free (PDR, complete). The harness assumes what

@@ -69,7 +69,7 @@ arithmetic is [doc/interface.rst](doc/interface.rst). The design review is
 | --- | --- |
 | `rtl/` | Design, one folder per unit, file lists `gna.f` (design) and `gna_checkers.f` (bound assertions) |
 | `dv/` | Testbench (`tb/`), reference model (`model/`), generators (`gen/`), test cases (`tests/cases/`), unit testbenches of the memory interface, the FIFO and the SIMD core (`unit/`), mutant table (`mutants/`) |
-| `formal/` | Proofs of the buffer coordinator, the split slot table and the read ID pool |
+| `formal/` | Proofs of the buffer coordinator, the split slot table, the read ID pool and the array feed |
 | `syn/` | Timing constraints |
 | `doc/` | Specification, design review and verification plan |
 | `sw/` | Register header |
@@ -83,7 +83,7 @@ The test command is `make ci`, which runs:
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the design with its checkers; waivers in `rtl/lint/waivers.vlt`, each with its reason |
 | `make elab-gates` | Synthesis read of `gna_top` (`make elab`), refusing latches, combinational loops and undriven or multiply driven nets, then a trace of each register that its clock-gate warning names to the gate enables it reaches, failing on one that reaches none (see `tools/README.rst`) |
-| `make formal` | SymbiYosys proofs at small sizes (buffer coordinator, split slot table, read ID pool) |
+| `make formal` | SymbiYosys proofs (buffer coordinator, split slot table, read ID pool at small sizes, and the array feed with the combination scheduler) |
 | `make coverage` | Every top-level case in a Verilator build with line and branch coverage, each from a random initial state, failing below 90%; exclusions in `dv/coverage/exclusions.txt`, each with its reason |
 | `make mutants` | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each against its catching test |
 | `make test` | The unit testbenches (`make unit`: memory interface, FIFO, SIMD core) and the top-level cases tagged `ci`, each from a random register state, against the reference model, including the performance-target cases |
@@ -330,7 +330,10 @@ It runs without timing and on one case.
 `make coverage` measured 99.8% of the RTL's lines (3,661 of 3,668) and 99.4% of
 its branches (1,243 of 1,250), every case from a random initial state, with 44
 of the 50 testbench cover bins hit. `make formal` proves the buffer coordinator, the split slot table and the read
-ID pool at small sizes. All 30 rows of
+ID pool at small sizes, and the array feed's group spacing, early reads and
+prefetch through the array hold with the combination scheduler, its fetch and
+the hold module at the shipped array size and at 8 rows (k-induction,
+complete), in about 70 s. All 30 rows of
 `make mutants` are killed, proven equivalent or waived with a reason. `make
 test-all` passes all 110 cases.
 
@@ -379,13 +382,6 @@ synthesized and is not laid out.
   without a register stage, so one RAM would need two read ports, and moving
   either changes its unit's pipeline. See the storage list in
   `doc/verification.rst`.
-- The array feed keeps the next block of each array row in two RAM banks by
-  row parity, reading a row's block one cycle early when two rows of one bank
-  switch together. This relies on two properties of the combination scheduler
-  and its fetch: vertex groups start at least 32 cycles apart, and a row read
-  early is not refilled before it takes its block. The feed's checker asserts
-  both in simulation. A proof of both was written for the feed before the
-  array hold and does not yet cover the hold.
 - The weight loader keeps at most 16 requests of up to 16 beats in flight,
   scale and bias reads included, so a weight read quota above 16 gains nothing,
   and a quota below 16 slows the stream below the budget.
