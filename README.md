@@ -329,13 +329,13 @@ It runs without timing and on one case.
 
 `make coverage` measured 99.8% of the RTL's lines (3,661 of 3,668) and 99.4% of
 its branches (1,243 of 1,250), every case from a random initial state, with 44
-of the 50 testbench cover bins hit. `make formal` proves the buffer coordinator, the split slot table and the read
-ID pool at small sizes, and the array feed's group spacing, early reads and
-prefetch through the array hold with the combination scheduler, its fetch and
-the hold module at the shipped array size and at 8 rows (k-induction,
-complete), in about 70 s. All 30 rows of
-`make mutants` are killed, proven equivalent or waived with a reason. `make
-test-all` passes all 110 cases.
+of the 50 testbench cover bins hit. `make formal` proves the buffer coordinator,
+the split slot table and the read ID pool at small sizes, and the array feed's
+group spacing, early reads and prefetch through the array hold with the
+combination scheduler, its fetch and the hold module at the shipped array size
+and at 8 rows (k-induction, complete), in about 70 s. All 30 rows of `make
+mutants` are killed, proven equivalent or waived with a reason. `make test-all`
+passes all 110 cases.
 
 The testbench checks the array-enable limit after every batch of every case,
 and the interrupt monitor predicts IRQ_STATUS from the status writes, fetch
