@@ -462,6 +462,8 @@ module gna_tb;
   logic ar_waiting;
   logic aw_waiting;
   logic stop_seen;
+  logic abort_written;
+  logic abort_written_q;
 
   initial begin
     quiet_armed = 1'b0;
@@ -474,9 +476,6 @@ module gna_tb;
 
   // An error response stops new addresses from its own cycle, and an ABORT write
   // from the cycle after its access phase.
-  logic abort_written;
-  logic abort_written_q;
-
   assign abort_written = psel === 1'b1 && penable === 1'b1 && pready === 1'b1 &&
       pwrite === 1'b1 && paddr == CtrlOffset && pwdata[1] === 1'b1;
   assign stop_seen = (rvalid === 1'b1 && rready === 1'b1 && rresp[1] === 1'b1) ||
