@@ -16,13 +16,34 @@ TB_F := dv/tb/tb.f
 
 ci: lint elab-gates formal coverage mutants test
 
-# Verilator and slang on the shipped design, checkers included
+# Testbench builds that slang reads besides the shipped design: the top-level
+# testbench and the unit testbenches as the simulator builds them
+SLANG_BENCHES := gna_tb gna_mem_tb gna_fifo_tb gna_simd_core_tb gna_gl
+slang_gna_tb := --top gna_tb -f $(RTL_F) -f $(CHECK_F) -f $(TB_F)
+slang_gna_mem_tb := --top gna_mem_tb -f dv/unit/mem/mem.f
+slang_gna_fifo_tb := --top gna_fifo_tb -f dv/unit/fifo/fifo.f
+slang_gna_simd_core_tb := --top gna_simd_core_tb -f dv/unit/simd/simd.f
+
+# Read the gate-level bench with the RTL top in place of the netlist, which
+# only synthesis makes and which needs the platform's cell models that slang
+# refuses. The RTL places no macros without GNA_ASAP7, so each macro model is
+# elaborated as a top of its own.
+slang_gna_gl := --top gna_tb \
+  $(addprefix --top ,$(basename $(notdir $(wildcard dv/gl/fakeram7_*.sv dv/gl/fakeregfile_*.sv)))) \
+  -f $(RTL_F) -f dv/gl/gl.f
+
+# Verilator and slang on the shipped design, checkers included, then slang on
+# every testbench build
 lint:
 	@echo "lint: verilator -Wall"
 	verilator --lint-only -Wall -Wno-fatal --top-module gna_top rtl/lint/waivers.vlt -f $(RTL_F) -f $(CHECK_F) 2>&1 | tee $(BUILD)/lint-verilator.log; \
 	  ! grep -q '^%\(Warning\|Error\)' $(BUILD)/lint-verilator.log
 	@echo "lint: slang"
 	slang --top gna_top -f $(RTL_F) -f $(CHECK_F)
+	@status=0; \
+	$(foreach bench,$(SLANG_BENCHES),echo "lint: slang on $(bench)"; \
+	  slang $(slang_$(bench)) || { echo "lint: slang failed on $(bench)"; status=1; }; ) \
+	exit $$status
 
 $(BUILD):
 	mkdir -p $(BUILD)

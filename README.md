@@ -81,7 +81,7 @@ The test command is `make ci`, which runs:
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the design with its checkers; waivers in `rtl/lint/waivers.vlt`, each with its reason |
+| `make lint` | Verilator `-Wall` and slang on the design with its checkers, and slang on the top-level, unit and gate-level testbenches; waivers in `rtl/lint/waivers.vlt`, each with its reason |
 | `make elab-gates` | Synthesis read of `gna_top` (`make elab`), refusing latches, combinational loops and undriven or multiply driven nets, then a trace of each register that its clock-gate warning names to the gate enables it reaches, failing on one that reaches none (see `tools/README.rst`) |
 | `make formal` | SymbiYosys proofs (buffer coordinator, split slot table, read ID pool at small sizes, and the array feed with the combination scheduler) |
 | `make coverage` | Every top-level case in a Verilator build with line and branch coverage, each from a random initial state, failing below 90%; exclusions in `dv/coverage/exclusions.txt`, each with its reason |
