@@ -194,7 +194,8 @@ class CaseBuilder:
         if spec.get("padding_noise", True):
             block[:, d:] = self.rng.integers(0, 256, size=(vertices, stride - d))
         self.memory.load(addr, block.reshape(-1))
-        bitmap_addr = self.alloc.alloc(name + ".bitmap", 8 * vertices, align=8)
+        bitmap_addr = self.alloc.alloc(name + ".bitmap", 8 * vertices, align=8,
+                                       offset=spec.get("bitmap_offset", 0))
         self.memory.load(bitmap_addr, words.astype("<u8").view(np.uint8))
         self.features[name] = {"addr": addr, "stride": stride, "bitmap_addr": bitmap_addr,
                                "d": d, "vertices": vertices, "zero": spec.get("zero_blocks", 0.0),
@@ -928,6 +929,7 @@ class CaseBuilder:
         sizes = {
             "row_ptr": ("row_ptr_addr", 4 * (vertices + 1)),
             "feature": ("feat_addr", vertices * fields["feat_stride"]),
+            "bitmap": ("feat_bitmap_addr", 8 * vertices),
             "weight": ("weight_addr", 32 * fields["d_in"] * gm.column_blocks(fields["d_out"])),
             "bias": ("bias_addr", 4 * fields["d_out"]),
             "scale": ("scale_addr", 4 * fields["d_out"]),

@@ -116,6 +116,8 @@ def make_graph(rng, spec):
         graph = draw_sources(rng, spec["vertices"], degrees, window, self_loops)
     elif kind == "split_zero_chunk":
         graph = split_zero_chunk(rng, spec)
+    elif kind == "offsets":
+        graph = offset_graph(spec)
     else:
         raise ValueError("unknown graph kind %s" % kind)
     for v in spec.get("self_loop_vertices", []):
@@ -144,3 +146,18 @@ def split_zero_chunk(rng, spec):
         col.append(rng.integers(zero_rows, zero_rows + other_rows, size=degree - quarter))
     row_ptr = np.concatenate([[0], np.cumsum(degrees)])
     return Graph(row_ptr, np.concatenate(col))
+
+
+def offset_graph(spec):
+    """Destination v takes the sources step v + o (mod vertices) for each o of offsets, in
+    that order. Vertices from destinations on have no edges."""
+    vertices = spec["vertices"]
+    step = spec.get("step", 1)
+    destinations = spec.get("destinations", vertices)
+    offsets = np.asarray(spec["offsets"], dtype=np.int64)
+    degrees = np.zeros(vertices, dtype=np.int64)
+    degrees[:destinations] = len(offsets)
+    col = [(step * v + offsets) % vertices for v in range(destinations)]
+    col = np.concatenate(col) if col else np.zeros(0, dtype=np.int64)
+    row_ptr = np.concatenate([[0], np.cumsum(degrees)])
+    return Graph(row_ptr, col)
