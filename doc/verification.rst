@@ -157,6 +157,15 @@ alone, so the case fails on any other problem.
      - ``skip_bitmaps``, ``skip_chain``, ``combine_first_skip``,
        ``skip_bitmap_retag`` (bitmap lookups that return to a cache set
        one cycle after its miss)
+   * - Scheduler record slots and bitmap cache line state
+     - ``store_sched_degrees``, ``store_sched_wide_chunks`` and
+       ``store_sched_backpressure`` (records released and taken again within
+       a few cycles, sampled degrees at and above the threshold, the largest
+       chunk counts, all 16 segments of a row, and read data and write
+       back-pressure), ``store_bitmap_lines``, ``store_bitmap_fill_order`` and
+       ``store_bitmap_pass_clear`` (runs of lookups in one line, lines of one
+       set under different tags, fills held back and overtaken, and stale
+       lines after an abort and a pass start)
    * - Combine-first order
      - ``combine_first_relu_bias``, ``combine_first_max``,
        ``review_combine_first_bias_saturation``, ``review_max_orders``
