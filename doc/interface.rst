@@ -10,6 +10,12 @@ memory traffic uses one AXI4 manager port. This document states everything that
 can be observed at the ports, the registers and in memory, and it is the
 reference for the transaction-level model and the tests.
 
+A companion block, the subgraph engine gna_subgraph_top, samples the multi-hop
+neighbourhood of a batch of seed vertices and writes it as one CSR per hop in
+dense local IDs, which this block then runs as ordinary jobs. It has its own
+ports, registers and descriptor ring, and it is specified in the Andalusite-GNN
+subgraph engine specification.
+
 Ports
 -----
 
