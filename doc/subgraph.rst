@@ -225,8 +225,8 @@ AXI transactions
 ~~~~~~~~~~~~~~~~
 
 Every burst is INCR with 64-byte beats (``arsize`` and ``awsize`` = 6), starts
-on a 64-byte boundary and never crosses a 4 KiB boundary. Reads are at most 4
-beats long and writes are single beats (``awlen`` = 0). ``arcache``,
+on a 64-byte boundary and never crosses a 4 KiB boundary. Reads and writes
+are at most 4 beats long (``arlen`` and ``awlen`` 0 to 3). ``arcache``,
 ``awcache``, ``arprot`` and ``awprot`` are zero. Addresses are computed modulo
 2\ :sup:`40`.
 
@@ -900,11 +900,14 @@ are shorter than 4 beats.
 Writes
 ~~~~~~
 
-The write client gathers the entries of each array into full beats, one beat
-buffer per array in use, and writes each beat as a single-beat burst. The
-table's results reach the write client in the table's order, so every array is
-a sequential stream. The seed map is written during hop 0, the vertex list as
-local IDs are assigned, and the arrays of hop h during hop h. The last beat of
+The write client gathers the entries of each array into full beats, with a
+buffer of four beats for each array in use. It writes a burst of four beats of
+one array when four full beats are buffered, or a shorter burst when the array
+ends or the next beat would cross a 4 KiB boundary, so a burst holds beats of
+one array only. The table's results reach the write client in the table's
+order, so every array is a sequential stream. The seed map is written during
+hop 0, the vertex list as local IDs are assigned, and the arrays of hop h
+during hop h. The last beat of
 each array is written when the array ends: the seed map at the end of hop 0,
 the arrays of hop h at the end of hop h and the vertex list at the end of the
 batch. The order of writes between arrays is free.
@@ -945,7 +948,7 @@ Requests that meet
      - The sweep runs to its end. The batch stops, drains and writes its status
        record, and the next batch's lookups wait for the sweep.
    * - An error response on a write
-     - Every write is one beat, so the error names the beat. Writes already
+     - The error names the address of the burst's first beat. Writes already
        issued complete.
    * - An error response on one beat of a read burst
      - The rest of the burst returns and is discarded with the other
@@ -1143,9 +1146,9 @@ in the GNN engine, and no array over 4,096 bits stays in flip-flops.
      - RAM
    * - Write
      - Beat buffers of the five arrays in use at once (seed map, vertex list,
-       row pointers, column indices, edge weights)
-     - 2,560
-     - Flip-flops
+       row pointers, column indices, edge weights), four beats each
+     - 10,240
+     - RAM
 
 Each unit (the walk, the fetch, the table and the write client) has its own
 clock gate, enabled while the unit has work, has inputs arriving or has
