@@ -484,17 +484,17 @@ Codes 1 to 8 are those of the GNN engine, with code 5 extended to seeds.
    * - 3
      - write SLVERR
      - 4 or 5
-     - address of the failing beat
+     - address of the first beat of the failing burst
    * - 4
      - write DECERR
      - 4 or 5
-     - address of the failing beat
+     - address of the first beat of the failing burst
    * - 5
      - seed or column index not below VERTEX_COUNT
      - 1 for a seed, 2 for a column index
      - address of the seed list entry or column index
    * - 6
-     - row pointer smaller than its predecessor
+     - RP[v + 1] below RP[v] for a frontier vertex v
      - 1
      - address of RP[v + 1]
    * - 7
@@ -544,9 +544,12 @@ Codes 1 to 8 are those of the GNN engine, with code 5 extended to seeds.
 
 The hop reported is the hop that the failing read, write or entry belongs to.
 Seed list reads and the seed map belong to hop 0, the reads and output arrays
-of hop h to hop h, and a vertex list beat to the hop in which its first entry
-was assigned. Codes 7 and 8 and a failed descriptor fetch or status write
-report hop 0.
+of hop h to hop h, and a vertex list burst to the hop in which the entry of its
+first beat was assigned. A line of row pointers or column indices can be read
+again in a later hop, and the walk runs ahead of the table, so when both reads
+of such a line fail, either hop can be reported. Codes 7 and 8 and a failed
+descriptor fetch or status write report hop 0. Only the row pointers of
+frontier vertices are read, so error 6 is checked for those pairs alone.
 
 Descriptor ring
 ---------------
@@ -694,8 +697,9 @@ Fields of hops above H are zero. The cycles of a batch are counted from the
 first cycle in which its descriptor's read address is presented up to, and not
 including, the first cycle in which its status record's write address is
 presented. After an error the counts hold the values reached when the batch
-stopped. They depend on timing and serve diagnosis only, and the output
-arrays are undefined, which a nonzero error code tells you.
+stopped. They depend on timing and serve diagnosis only, and every output
+array is undefined up to its capacity, which a nonzero error code tells you.
+An invalid descriptor (error 7) reads nothing, so its counts are zero.
 
 Memory formats
 --------------
@@ -784,7 +788,7 @@ local ID. On a miss the checks below are made in order:
 #. When both buckets hold 16 entries, the key is inserted into the stash
    instead, which holds up to 16 keys with their local IDs.
 #. When the stash holds 16 keys as well, the batch stops with error 11
-   (table overflow).
+   (table overflow). The key gets no local ID and no vertex list entry.
 
 Entries are never removed during a batch, so the entries in use in a bucket
 are always entries 0 to k - 1, and an insert into a bucket of k entries writes
@@ -959,8 +963,13 @@ Requests that meet
        abort in one batch
      - Either can be the first error, because the cycle in which the table
        reaches a data error is not visible at the ports. An AXI error on a read
-       that carries data of an entry before the data error, in the table's
-       order, is always first.
+       that carries data of the failing entry, or of an entry before it in the
+       table's order, is always first. Every line read for a frontier vertex
+       (its row pointers, index lines and weight lines) counts as data of the
+       vertex's row-pointer check, which comes first among its entries.
+   * - An ABORT write while the descriptor of an invalid batch is fetched or
+       checked
+     - Either error 7 or error 8 can be reported.
    * - Several errors on one entry
      - The lowest code is reported.
    * - Reset while traffic is outstanding
