@@ -136,16 +136,19 @@ def arx_hash(v, s, seed):
 
 
 def sample_positions(v, start, degree, limit, seed):
-    """Edge positions sampled for vertex v, in stratum order."""
+    """Edge positions sampled for vertex v, in stratum order, for any limit from 1 to 32.
+
+    The stratum bounds are exact integer quotients, which for a power of two equal the
+    shifts of the GNN engine.
+    """
     if degree <= limit:
         return list(range(start, start + degree))
-    k = limit.bit_length() - 1
     strata = np.arange(limit, dtype=np.uint64)
     hashes = arx_hash(np.full(limit, v, dtype=np.uint64), strata, seed)
     result = []
     for s in range(limit):
-        lo = (s * degree) >> k
-        hi = ((s + 1) * degree) >> k
+        lo = s * degree // limit
+        hi = (s + 1) * degree // limit
         result.append(start + lo + ((int(hashes[s]) * (hi - lo)) >> 32))
     return result
 
