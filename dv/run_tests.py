@@ -383,16 +383,25 @@ def run_case(name, case, args):
 
 def run_model_check():
     started = time.time()
-    run = subprocess.run([sys.executable, os.path.join(DV, "model", "test_gna_model.py")],
-                         stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
-    text = run.stdout.decode(errors="replace")
-    result = {"name": MODEL_CHECK, "notes": text.strip().splitlines(), "reason": "",
+    scripts = ("test_gna_model.py", "test_gna_subgraph_model.py")
+    runs = [subprocess.Popen([sys.executable, os.path.join(DV, "model", script)],
+                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
+            for script in scripts]
+    notes = []
+    failed = []
+    for script, run in zip(scripts, runs):
+        text = run.communicate()[0].decode(errors="replace")
+        notes += text.strip().splitlines()
+        last = text.strip().splitlines()[-1:] or [""]
+        if run.returncode != 0 or "self-checks passed" not in last[0]:
+            failed.append("%s (exit %d)" % (script, run.returncode))
+    result = {"name": MODEL_CHECK, "notes": notes, "reason": "",
               "seconds": time.time() - started}
-    if run.returncode == 0 and "model self-checks passed" in text:
-        result["status"] = "PASS"
-    else:
+    if failed:
         result["status"] = "FAIL"
-        result["reason"] = "model self-check failed (exit %d)" % run.returncode
+        result["reason"] = "model self-check failed: " + ", ".join(failed)
+    else:
+        result["status"] = "PASS"
     return result
 
 
