@@ -93,6 +93,10 @@ density_gna_gather = 0.60
 # lie between the M5 tracks
 align_macros = gna_gather gna_comb_out gna_comb_wbuf
 
+# Units whose regfile macros get an M5 blockage over the strip between their
+# M4 pins and obstruction before global routing
+block_pin_strips =
+
 # A wider halo where the channels between regfile macros ran out of tracks at
 # their pins
 halo_gna_comb_wbuf = 10 10
@@ -150,3 +154,4 @@ export POST_CTS_TCL = $(PNR_SCRIPTS)/hold_repair.tcl
 export POST_GLOBAL_ROUTE_TCL = $(PNR_SCRIPTS)/hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_SCRIPTS)/signoff_report.tcl
 export POST_MACRO_PLACE_TCL = $(if $(filter $(PNR_UNIT),$(align_macros)),$(PNR_SCRIPTS)/macro_align.tcl)
+export PRE_GLOBAL_ROUTE_TCL = $(if $(filter $(PNR_UNIT),$(block_pin_strips)),$(PNR_SCRIPTS)/pin_strip_blockage.tcl)
