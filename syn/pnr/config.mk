@@ -95,7 +95,7 @@ align_macros = gna_gather gna_comb_out gna_comb_wbuf
 
 # Units whose regfile macros get an M5 blockage over the strip between their
 # M4 pins and obstruction before global routing
-block_pin_strips =
+block_pin_strips = gna_comb_wbuf
 
 # A wider halo where the channels between regfile macros ran out of tracks at
 # their pins
