@@ -147,9 +147,10 @@ export CORE_MARGIN = 2
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Hold repair after the clock tree and after global routing, and the figures
-# of both corners at the end. Repairs aim 10 ps past zero hold slack, since
-# detailed routing moves hold by a few ps and no repair follows it.
-export HOLD_SLACK_MARGIN = 10
+# of both corners at the end. Repairs aim 10 ps past zero hold slack, or the
+# unit's hold_margin_ figure, since detailed routing moves hold by a few ps and
+# no repair follows it.
+export HOLD_SLACK_MARGIN = $(or $(hold_margin_$(PNR_UNIT)),10)
 export POST_CTS_TCL = $(PNR_SCRIPTS)/hold_repair.tcl
 export POST_GLOBAL_ROUTE_TCL = $(PNR_SCRIPTS)/hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_SCRIPTS)/signoff_report.tcl
