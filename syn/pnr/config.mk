@@ -95,7 +95,11 @@ align_macros = gna_gather gna_comb_out gna_comb_wbuf
 
 # Units whose regfile macros get an M5 blockage over the strip between their
 # M4 pins and obstruction before global routing
-block_pin_strips = gna_comb_wbuf
+block_pin_strips = gna_gather gna_comb_wbuf
+
+# Hold repair aims 20 ps past zero in gna_gather, where detailed routing
+# moved the hold of a register's path into a fakeram7 data pin by over 12 ps
+hold_margin_gna_gather = 20
 
 # A wider halo where the channels between regfile macros ran out of tracks at
 # their pins
@@ -119,8 +123,8 @@ clock_latency_gna_sched = 96
 clock_latency_gna_abc = 196
 # Clock-tree stage at 0, 140.8 ps
 clock_latency_gna_edge = 140
-# Clock-tree stage at 0, 266.3 ps
-clock_latency_gna_gather = 266
+# 0.85 of the clock-tree stage at 0, 266.3 ps
+clock_latency_gna_gather = 226
 # Layout at 160, 141.9 ps
 clock_latency_gna_simd_core = 141
 # Layout at 127, 120.3 ps
