@@ -79,7 +79,7 @@ clock_latency_gna_comb_fetch = 31
 clock_latency_gna_comb_bypass = 44
 # Layout at 119, 100.4 ps
 clock_latency_gna_comb_out = 100
-# 0.85 of the clock-tree stage at 0, 144.2 ps, which the two attempts used
+# 0.85 of the clock-tree stage at 0, 144.2 ps
 clock_latency_gna_comb_wbuf = 122
 
 density_gna_cmd = 0.60
