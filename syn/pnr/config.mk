@@ -79,7 +79,7 @@ clock_latency_gna_comb_fetch = 31
 clock_latency_gna_comb_bypass = 44
 # Layout at 119, 100.4 ps
 clock_latency_gna_comb_out = 100
-# 0.85 of the clock-tree stage at 0, 144.2 ps, which the two attempts used
+# 0.85 of the clock-tree stage at 0, 144.2 ps
 clock_latency_gna_comb_wbuf = 122
 
 density_gna_cmd = 0.60
@@ -92,6 +92,14 @@ density_gna_gather = 0.60
 # Units whose macros are moved after macro placement so that their M4 pins
 # lie between the M5 tracks
 align_macros = gna_gather gna_comb_out gna_comb_wbuf
+
+# Units whose regfile macros get an M5 blockage over the strip between their
+# M4 pins and obstruction before global routing
+block_pin_strips = gna_gather gna_comb_wbuf
+
+# Hold repair aims 20 ps past zero in gna_gather, where detailed routing
+# moved the hold of a register's path into a fakeram7 data pin by over 12 ps
+hold_margin_gna_gather = 20
 
 # A wider halo where the channels between regfile macros ran out of tracks at
 # their pins
@@ -115,8 +123,8 @@ clock_latency_gna_sched = 96
 clock_latency_gna_abc = 196
 # Clock-tree stage at 0, 140.8 ps
 clock_latency_gna_edge = 140
-# Clock-tree stage at 0, 266.3 ps
-clock_latency_gna_gather = 266
+# 0.85 of the clock-tree stage at 0, 266.3 ps
+clock_latency_gna_gather = 226
 # Layout at 160, 141.9 ps
 clock_latency_gna_simd_core = 141
 # Layout at 127, 120.3 ps
@@ -143,10 +151,12 @@ export CORE_MARGIN = 2
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Hold repair after the clock tree and after global routing, and the figures
-# of both corners at the end. Repairs aim 10 ps past zero hold slack, since
-# detailed routing moves hold by a few ps and no repair follows it.
-export HOLD_SLACK_MARGIN = 10
+# of both corners at the end. Repairs aim 10 ps past zero hold slack, or the
+# unit's hold_margin_ figure, since detailed routing moves hold by a few ps and
+# no repair follows it.
+export HOLD_SLACK_MARGIN = $(or $(hold_margin_$(PNR_UNIT)),10)
 export POST_CTS_TCL = $(PNR_SCRIPTS)/hold_repair.tcl
 export POST_GLOBAL_ROUTE_TCL = $(PNR_SCRIPTS)/hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_SCRIPTS)/signoff_report.tcl
 export POST_MACRO_PLACE_TCL = $(if $(filter $(PNR_UNIT),$(align_macros)),$(PNR_SCRIPTS)/macro_align.tcl)
+export PRE_GLOBAL_ROUTE_TCL = $(if $(filter $(PNR_UNIT),$(block_pin_strips)),$(PNR_SCRIPTS)/pin_strip_blockage.tcl)
