@@ -225,6 +225,7 @@ module gna_comb
   ) u_param (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .flush_i         (feed_flush),
       .write_i         (param_write),
       .write_bias_i    (param_bias),
       .write_index_i   (param_index),

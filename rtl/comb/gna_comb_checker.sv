@@ -148,6 +148,12 @@ module gna_comb_checker
   )))
   else $error("gna_comb: pass configuration changed while the engine was busy");
 
+  // The hold copies at the loads clear on the second cycle of a stop, while the clock
+  // gate is still held open
+  stop_two_cycles :
+  assert property ($rose(stop_i) |=> stop_i)
+  else $error("gna_comb: stop of one cycle");
+
   tile_not_empty :
   assert property (tile_valid_i |-> tile_vertices_i != '0)
   else $error("gna_comb: tile without vertices");

@@ -46,7 +46,7 @@ module gna_comb_hold
 
   // The scheduler decides each step three cycles before the array takes it: one cycle
   // for each level of the hold tree below, the last level being the copies in the loads.
-  localparam int unsigned Levels = 3;
+  localparam int unsigned Levels = ArrayHoldLevels;
   localparam int unsigned Groups = 8;
   localparam int unsigned GroupSize = Dim / Groups;
   localparam int unsigned DeskewDelay = LaneStages;
@@ -102,10 +102,12 @@ module gna_comb_hold
   end
 
   // Fan the wait out, first to groups of rows and columns. Synthesis would join copies
-  // that are equal from reset on, so each block of copies is kept.
+  // that are equal from reset on, so each block of copies is kept. The flush clears every
+  // level, so the copies at the loads are clear one cycle after it, before the unit's
+  // clock can stop.
   (* keep *)
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || flush_i) begin
       row_group_q <= '0;
       col_group_q <= '0;
       other_q     <= 1'b0;
@@ -119,7 +121,7 @@ module gna_comb_hold
   // Then to each row, each column bus and the parameter buffer
   (* keep *)
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || flush_i) begin
       row_hold_q   <= '0;
       col_hold_q   <= '0;
       param_hold_q <= 1'b0;
@@ -135,7 +137,7 @@ module gna_comb_hold
   // Delay the deskew's hold by the lanes, which pass the array's gaps on
   (* keep *)
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || flush_i) begin
       deskew_hold_q <= '0;
     end else begin
       deskew_hold_q <= {deskew_hold_q[DeskewDelay-2:0], param_hold_q};

@@ -13,6 +13,7 @@ module gna_comb_param
 ) (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
+    input  logic                                        flush_i,
     // Beats of 16 channels from memory
     input  logic                                        write_i,
     input  logic                                        write_bias_i,
@@ -82,8 +83,10 @@ module gna_comb_param
     end
   end
 
+  // Drop the marks in flight at a flush, and read nothing in its cycle, so that no read
+  // of the parameter RAM follows a stop
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || flush_i) begin
       mark_q <= '0;
     end else if (!hold_q) begin
       mark_q <= {mark_q[MarkDelay-2:0], mark_i};
@@ -96,7 +99,7 @@ module gna_comb_param
     end
   end
 
-  assign mark_read = mark_q[MarkDelay-1] && !hold_q;
+  assign mark_read = mark_q[MarkDelay-1] && !hold_q && !flush_i;
 
   for (genvar p = 0; p < Parts; p++) begin : g_part
     logic [15:0][              31:0] bias_rdata;

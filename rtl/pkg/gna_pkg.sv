@@ -62,6 +62,9 @@ package gna_pkg;
   localparam int unsigned ScaleWidth = 16;
   localparam int unsigned ShiftWidth = 6;
 
+  // Cycles from the weight wait of the array's scheduler to the hold at the array
+  localparam int unsigned ArrayHoldLevels = 3;
+
   // Cycles from the pass control of gna_cmd to the logic of every unit
   localparam int unsigned CtrlLatency = 2;
 
