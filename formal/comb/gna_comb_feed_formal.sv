@@ -300,8 +300,8 @@ module gna_comb_feed_formal
 
   // Count the cycles since the scheduler's last first step of a group and since its last two
   // block steps, leaving out its weight waits, up to one past the skew pipeline and up to a
-  // block. The hold stops the skew buffers in exactly those cycles, three cycles later, so
-  // each age three cycles back names the pipeline stage of its step.
+  // block. The hold stops the skew buffers in exactly those cycles, ArrayHoldLevels cycles
+  // later, so each age that many cycles back names the pipeline stage of its step.
   always_ff @(posedge clk_i) begin
     if (clear) begin
       first_age_q <= FirstAgeWidth'(Dim + 1);
@@ -482,9 +482,9 @@ module gna_comb_feed_formal
     sched_group_last.block     = blocks - 1'b1;
   end
 
-  // The scheduler's state as the skew buffers see it. The hold delays the feed by three
-  // cycles, and the skew buffers stop in the cycles in which the scheduler waited three
-  // cycles before. The skew buffers and the fetch therefore relate to this view as they
+  // The scheduler's state as the skew buffers see it. The hold delays the feed by
+  // ArrayHoldLevels cycles, and the skew buffers stop in the cycles in which the scheduler
+  // waited as many cycles before. The skew buffers and the fetch therefore relate to this view as they
   // would to the scheduler itself without a hold, except that in a held cycle only the
   // fetch moves.
   typedef struct packed {
@@ -502,7 +502,7 @@ module gna_comb_feed_formal
     logic [AgeWidth-1:0]      take2_age;
   } view_t;
 
-  localparam int unsigned HoldLevels = 3;
+  localparam int unsigned HoldLevels = ArrayHoldLevels;
 
   view_t                  sched_view;
   view_t                  reset_view;
@@ -818,8 +818,9 @@ module gna_comb_feed_formal
 
   assign sweep_near = new_in && (new_stage <= AgeWidth'(3));
 
-  // Hold copies: the skew buffers stop three cycles after each weight wait, and a step that
-  // reaches them is never held
+  // Hold copies: the skew buffers stop HoldLevels cycles after each weight wait, and a step
+  // that reaches them is never held. A flush clears the levels in the hold tree, and the
+  // copies in the skew buffers follow a cycle later.
   logic [HoldLevels-1:0] wait_q;
 
   always_ff @(posedge clk_i) begin
@@ -827,14 +828,23 @@ module gna_comb_feed_formal
       wait_q <= '0;
     end else begin
       wait_q <= {wait_q[HoldLevels-2:0], weight_wait};
+      if (flush_i) begin
+        wait_q[HoldLevels-2:0] <= '0;
+      end
     end
   end
 
   always_comb begin
     if (live) begin
-      hold_group : assert (u_hold.row_group_q == {8{wait_q[0]}});
-      hold_row : assert (u_hold.row_hold_q == {Dim{wait_q[1]}});
-      hold_skew : assert ((u_skew.hold_q == {Dim{wait_q[2]}}) && (u_skew.bank_hold_q == wait_q[2]));
+      hold_group : assert (u_hold.row_group_q == {8{wait_q[HoldLevels-3]}});
+      hold_row : assert (u_hold.row_hold_q == {Dim{wait_q[HoldLevels-2]}});
+      hold_skew :
+      assert ((u_skew.hold_q == {Dim{wait_q[HoldLevels-1]}})
+              && (u_skew.bank_hold_q == wait_q[HoldLevels-1]));
+    end
+    // A flush clears the tree in one cycle
+    if (started_q && cleared_q) begin
+      tree_flushed : assert ((u_hold.row_group_q == '0) && (u_hold.row_hold_q == '0));
     end
   end
 
