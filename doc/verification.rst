@@ -63,10 +63,20 @@ have seen their start and stop.
 The combination engine's checkers follow the hold of its array. Every
 processing element keeps its registers and reports no enable while held, every
 copy of the hold agrees with the others and with the scheduler's weight wait
-three cycles before, and the deskew holds exactly when the lanes pass on the
-array's gap. In the cycles that are not held, row r of the array feed holds the
-step fed r + 1 such cycles before, and column c presents the weight row of the
-step fed c + 2 such cycles before, as in a run without holds.
+three cycles before, unless a flush came between, and the deskew holds exactly
+when the lanes pass on the array's gap. In the cycles that are not held, row r
+of the array feed holds the step fed r + 1 such cycles before, and column c
+presents the weight row of the step fed c + 2 such cycles before, as in a run
+without holds.
+
+The flush of a pass start or stop clears the hold tree and the parameter
+buffer's marks in flight, and no parameter is read in a cycle of the flush. The
+checkers require the tree and the marks to be clear one cycle after a flush,
+and the copies of the hold at the processing elements, the result buses, the
+skew buffers, the parameter buffer and the deskew two cycles after it. A stop
+lasts at least two cycles at the engine, which the engine's checker asserts,
+and the clock gate is held open for all of them, so no copy of the hold and no
+mark is left set when the engine's clock stops.
 
 Every top-level run starts the design from a random register state. A memory
 check fails on any masked byte that differs and on any beat written outside
@@ -175,7 +185,9 @@ alone, so the case fails on any other problem.
        ``review_weight_abort_full``, ``review_weight_abort_landed``,
        ``review_abort_writeback_full``, ``weights_error_wait`` and
        ``weights_abort_wait`` (an error response and an abort while the array
-       waits for weights in the middle of a vertex group)
+       waits for weights in the middle of a vertex group),
+       ``weights_stop_mark`` (an abort while the array waits for the first row
+       of a column block, with the previous block's mark in flight)
    * - Pass start, stop and abort timing
      - ``ctrl_abort_fetch``, ``ctrl_abort_pass``, ``ctrl_abort_combine_first``,
        ``ctrl_abort_after_error``, ``ctrl_enable_abort``
@@ -266,9 +278,12 @@ Dim 8 holds no early read. The hold sits between the scheduler and the skew
 buffers as in the engine, and the scheduler's weight wait is left free. The
 scheduler's gap stops in a weight wait, and the skew buffers stop in exactly
 those cycles three cycles later, so group spacing is counted in cycles that are
-not held, as the skew checker counts it in simulation. Invariants on the
-registers of the four units make the properties inductive, so a change to those
-registers needs a change to the harness. They state the skew buffers and the
+not held, as the skew checker counts it in simulation. The harness, the hold
+and its checker take this depth from one constant of the package
+(``ArrayHoldLevels``), so the proof always states the depth that the engine is
+built with. The harness also asserts that a flush clears the hold tree in one
+cycle. Invariants on the registers of the four units make the properties
+inductive, so a change to those registers needs a change to the harness. They state the skew buffers and the
 fetch against the scheduler's state of three cycles before, which the harness
 keeps in a delay line, so the induction looks four cycles deep. The harness
 assumes only what the command unit, the loader and the ABC guarantee, and the

@@ -385,12 +385,6 @@ synthesized and is not laid out.
 - The weight loader keeps at most 16 requests of up to 16 beats in flight,
   scale and bias reads included, so a weight read quota above 16 gains nothing,
   and a quota below 16 slows the stream below the budget.
-- The parameter buffer's mark delay line is reset but not flushed, so a mark in
-  flight at a stop makes one more read of the on-chip parameter RAM after the
-  stop. Nothing reads its result.
-- After a stop during a weight wait, the combination unit's clock can stop with
-  copies of the array hold still set. They clear within 11 cycles of the next
-  pass start, before any data arrives.
 - The interrupt monitor allows the 8 cycles that the specification gives for
   a set of IRQ_STATUS. A failed descriptor fetch sets ERROR 7 cycles after its
   last beat, one cycle inside that bound.
