@@ -59,12 +59,12 @@ utilization_gna_comb_pe = 20
 clock_latency_gna_comb_array = 209
 # Clock-tree stage at 0, 137.5 ps
 clock_latency_gna_comb_skew = 137
-# Clock-tree stage at 0, 38.1 ps
-clock_latency_gna_comb_hold = 38
+# Layout at 38, 36.2 ps
+clock_latency_gna_comb_hold = 36
 # Clock-tree stage at 0, 75.8 ps
 clock_latency_gna_comb_deskew = 75
-# Clock-tree stage at 0, 89.6 ps
-clock_latency_gna_comb_param = 89
+# Layout at 89, 83.5 ps
+clock_latency_gna_comb_param = 83
 # Clock-tree stage at 0, 32.6 ps
 clock_latency_gna_comb_pe = 32
 # Layout at 49, 46.2 ps
