@@ -1,0 +1,8 @@
+rtl/subgraph/gna_subgraph_pkg.sv
+rtl/if/gna_sg_key_if.sv
+rtl/if/gna_sg_local_if.sv
+rtl/if/gna_sg_vlist_if.sv
+rtl/lib/gna_ram_pkg.sv
+rtl/lib/gna_ram_1rw.sv
+rtl/lib/gna_ram_1r1w.sv
+rtl/subgraph/gna_subgraph_table.sv
