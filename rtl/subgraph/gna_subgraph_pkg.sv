@@ -33,6 +33,9 @@ package gna_subgraph_pkg;
   localparam logic [GlobalIdWidth-1:0] HashMultiplier0 = 24'h9E3779;
   localparam logic [GlobalIdWidth-1:0] HashMultiplier1 = 24'h6A09E7;
 
+  // Cycles from a key accepted by the table to its result
+  localparam int unsigned TableLatency = 5;
+
   typedef logic [BucketWidth-1:0] bucket_t;
   typedef logic [TagWidth-1:0] tag_t;
   typedef logic [EpochWidth-1:0] epoch_t;

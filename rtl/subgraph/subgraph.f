@@ -5,4 +5,5 @@ rtl/if/gna_sg_vlist_if.sv
 rtl/lib/gna_ram_pkg.sv
 rtl/lib/gna_ram_1rw.sv
 rtl/lib/gna_ram_1r1w.sv
+rtl/subgraph/gna_subgraph_stash.sv
 rtl/subgraph/gna_subgraph_table.sv
