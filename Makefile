@@ -118,6 +118,15 @@ formal:
 	cd formal/comb && for task in prove prove_small cover_groups cover_early cover_hold; do \
 	  sby -f feed.sby -d $(CURDIR)/$(BUILD)/formal/feed_$$task $$task || exit 1; done
 
+# The subgraph engine is synthesized from its own list, which holds none of
+# the GNN engine's units, so its units replace those of SYNTH_UNITS
+SUBGRAPH_F := rtl/subgraph/subgraph.f
+SUBGRAPH_UNITS := gna_subgraph_table
+
+ifeq ($(SYNTH_FILES),$(SUBGRAPH_F))
+SYNTH_UNITS = $(SUBGRAPH_UNITS)
+endif
+
 # Full-size synthesis and timing, see tools/README.rst
 synth: | $(BUILD)
 	@$(SYNTH_CMD)
