@@ -11,6 +11,9 @@ include tools/tools.mk
 RTL_F := rtl/gna.f
 CHECK_F := rtl/gna_checkers.f
 TB_F := dv/tb/tb.f
+SUBGRAPH_F := rtl/subgraph/subgraph.f
+SUBGRAPH_CHECK_F := rtl/subgraph/subgraph_checkers.f
+SUBGRAPH_UNITS := gna_subgraph_table
 
 .PHONY: ci lint elab elab-gates test test-all unit formal synth pnr gl clean
 
@@ -32,14 +35,21 @@ slang_gna_gl := --top gna_tb \
   $(addprefix --top ,$(basename $(notdir $(wildcard dv/gl/fakeram7_*.sv dv/gl/fakeregfile_*.sv)))) \
   -f $(RTL_F) -f dv/gl/gl.f
 
-# Verilator and slang on the shipped design, checkers included, then slang on
-# every testbench build
+# Verilator and slang on the shipped design and on the subgraph table, checkers
+# included, then slang on every testbench build. The table is linted as a top
+# of its own, with interface ports that slang accepts only when told.
 lint:
 	@echo "lint: verilator -Wall"
 	verilator --lint-only -Wall -Wno-fatal --top-module gna_top rtl/lint/waivers.vlt -f $(RTL_F) -f $(CHECK_F) 2>&1 | tee $(BUILD)/lint-verilator.log; \
 	  ! grep -q '^%\(Warning\|Error\)' $(BUILD)/lint-verilator.log
 	@echo "lint: slang"
 	slang --top gna_top -f $(RTL_F) -f $(CHECK_F)
+	@echo "lint: verilator -Wall on gna_subgraph_table"
+	verilator --lint-only -Wall -Wno-fatal --top-module gna_subgraph_table rtl/lint/subgraph_table_waivers.vlt \
+	  -f $(SUBGRAPH_F) -f $(SUBGRAPH_CHECK_F) 2>&1 | tee $(BUILD)/lint-verilator-subgraph.log; \
+	  ! grep -q '^%\(Warning\|Error\)' $(BUILD)/lint-verilator-subgraph.log
+	@echo "lint: slang on gna_subgraph_table"
+	slang --allow-toplevel-iface-ports --top gna_subgraph_table -f $(SUBGRAPH_F) -f $(SUBGRAPH_CHECK_F)
 	@status=0; \
 	$(foreach bench,$(SLANG_BENCHES),echo "lint: slang on $(bench)"; \
 	  slang $(slang_$(bench)) || { echo "lint: slang failed on $(bench)"; status=1; }; ) \
@@ -120,9 +130,6 @@ formal:
 
 # The subgraph engine is synthesized from its own list, which holds none of
 # the GNN engine's units, so its units replace those of SYNTH_UNITS
-SUBGRAPH_F := rtl/subgraph/subgraph.f
-SUBGRAPH_UNITS := gna_subgraph_table
-
 ifeq ($(SYNTH_FILES),$(SUBGRAPH_F))
 SYNTH_UNITS = $(SUBGRAPH_UNITS)
 endif
