@@ -23,6 +23,10 @@ sim_random_state = --two-state=random:$(1) --two-state-module $(2)
 # Synthesis lint: no latches, loops, undriven or multiply driven nets
 ELAB_CMD = $(SYNTH_TOOL) lint --top gna_top --rules chip --no-latches --blackbox gna_clock_gate -f rtl/gna.f
 
+# The same synthesis lint of the subgraph table, from its own design list
+ELAB_SUBGRAPH_CMD = $(SYNTH_TOOL) lint --top gna_subgraph_table --rules chip --no-latches \
+  --blackbox gna_clock_gate -f rtl/subgraph/subgraph.f
+
 # Trace every SV-258 register of the lint to the clock-gate enables that it
 # reaches, with the full list from the findings of gatesyn ref and the cones
 # from Yosys. Fails on a register that reaches no gate enable.
