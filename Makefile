@@ -60,10 +60,12 @@ $(BUILD):
 
 lint elab test unit formal: | $(BUILD)
 
-# Synthesis read of the whole design
+# Synthesis read of the whole design, then of the subgraph table alone
 elab:
 	@echo "elab: synthesis lint of gna_top"
 	$(ELAB_CMD) > $(BUILD)/elab.log 2>&1; status=$$?; cat $(BUILD)/elab.log; exit $$status
+	@echo "elab: synthesis lint of gna_subgraph_table"
+	$(ELAB_SUBGRAPH_CMD) > $(BUILD)/elab-subgraph.log 2>&1; status=$$?; cat $(BUILD)/elab-subgraph.log; exit $$status
 
 # Trace each register that the synthesis lint finds clocking a block to the
 # clock-gate enables that it reaches
