@@ -158,7 +158,9 @@ module gna_subgraph_table
   // Accept keys outside a sweep, a hold and a stop. A batch start drops every
   // item in flight but keeps one accepted in its own cycle, which belongs to
   // the new batch. A stop drops the items whose results would appear after its
-  // cycle.
+  // cycle. Keys must come only after the first batch start, because swept
+  // entries carry epoch 0, and batch_end_i only after the batch's last result,
+  // because the sweep that it may start takes the write port.
   assign key.ready = !sweep_q && !hold_i && !stop_i && !stopped_q;
   assign accept = key.valid && key.ready;
   assign kill = stop_i || batch_start_i;
