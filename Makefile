@@ -86,8 +86,9 @@ datasets: $(BUILD)/tb.f
 mutants: | $(BUILD)
 	SIM_CMD_FILELIST="$(SIM_CMD_FILELIST)" $(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants
 
-# Unit testbenches of the memory interface, the FIFO and the SIMD core, the
-# core both from reset alone and from a random start state
+# Unit testbenches of the memory interface, the FIFO, the SIMD core and the
+# subgraph table, the core and the table both from reset alone and from a
+# random start state
 UNIT_SEEDS ?= 1 2 3
 
 unit:
@@ -105,6 +106,17 @@ unit:
 	    grep -E '^(PASS|FAIL|ERROR)' $$log; \
 	    if [ $$result -ne 0 ] || ! grep -q '^PASS gna_simd_core_tb' $$log; then \
 	      echo "unit: gna_simd_core_tb seed $$seed from $$start failed"; status=1; fi; \
+	  done; \
+	done; \
+	for seed in $(UNIT_SEEDS); do \
+	  for start in reset random; do \
+	    log=$(BUILD)/unit-subgraph-table-$$start-$$seed.log; \
+	    state=; if [ $$start = random ]; then state="$(call sim_random_state,$$seed,gna_subgraph_table)"; fi; \
+	    echo "unit: gna_subgraph_table_tb seed $$seed from $$start, log in $$log"; \
+	    $(call sim_run,dv/unit/subgraph_table/subgraph_table.f,gna_subgraph_table_tb,$$seed) $$state > $$log 2>&1; result=$$?; \
+	    grep -E '^(PASS|FAIL|ERROR)' $$log; \
+	    if [ $$result -ne 0 ] || ! grep -q '^PASS gna_subgraph_table_tb' $$log; then \
+	      echo "unit: gna_subgraph_table_tb seed $$seed from $$start failed"; status=1; fi; \
 	  done; \
 	done; \
 	exit $$status
