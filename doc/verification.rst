@@ -100,7 +100,7 @@ block reset is not checked because the reset clears the counters.
 Unit testbenches
 ----------------
 
-``make unit`` runs three unit testbenches. ``dv/unit/mem/`` drives the memory
+``make unit`` runs four unit testbenches. ``dv/unit/mem/`` drives the memory
 interface at its client and AXI ports. ``dv/unit/fifo/`` drives random pushes,
 pops and flushes into four sizes of ``gna_fifo``, both arrangements included,
 and compares its outputs with a reference queue every cycle. A last phase sweeps
@@ -115,6 +115,61 @@ row shape and operator, drain back-pressure, flushes and long random runs. It
 checks the drained data and fields, block order, free reports, the lane count
 and idle, and it fails if one of its listed corner cases is never reached. Each
 of three seeds runs from reset and from a random start state of the core.
+
+``dv/unit/subgraph_table/`` drives the subgraph engine's table at its ports and
+checks it against its own model, which makes the lookups one at a time in
+order with associative arrays for the key map and the bucket counts. Every
+result is compared in order at the table's fixed latency, which the bench
+measures on the first result and then holds. The vertex list is read back
+through the walk's read port, during and at the end of each batch. The bench
+fails on any cycle of a batch in which ``key.ready`` is low outside a sweep,
+``hold_i``, a stop or an error, and it checks that every sweep lasts exactly
+1,024 cycles, after reset and after the batch of epoch 15, and that the epoch
+steps from 1 to 15. Its tests, each selectable with ``+test=NAME``, are listed
+below, and a full run fails if one of its listed corner cases is never reached.
+Each of three seeds runs from reset and from a random start state of the table,
+so the first sweep starts from random RAM contents.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Stimulus
+   * - ``same_key``
+     - One new key in consecutive cycles, two new keys alternating, and a new
+       key repeated after 0 to 16 cycles of other traffic
+   * - ``one_bucket``
+     - Keys of one bucket pair back to back, and keys of one bucket of each
+       sub-table, found with the package's hash functions
+   * - ``spill``
+     - Four buckets of each sub-table filled to 16 entries, then keys spilled
+       to the stash and looked up again
+   * - ``overflow``
+     - The stash filled from keys whose two buckets are full, one more key
+       for error 11, and a new batch that works normally
+   * - ``capacity``
+     - The vertex capacity reached exactly and exceeded by one (error 9), also
+       with the stash full at the same time
+   * - ``stale``
+     - A batch that fills part of some buckets, and a later batch that inserts
+       other keys there and looks up the first batch's keys, which must miss
+   * - ``epoch_wrap``
+     - Fifteen batches, the sweep after the last, and batches during and after
+       it that must miss the first batch's keys
+   * - ``stop``
+     - A stop with items in flight and a stop during a sweep, each followed by
+       a batch
+   * - ``hold``
+     - ``hold_i`` in random runs, every other cycle and for 40 cycles with
+       items in flight
+   * - ``random``
+     - Random keys, repeats, stale keys, keys of full buckets, idle cycles and
+       items without a key over six batches and at least 20,000 lookups, with
+       one batch reaching the largest capacity
+   * - ``reset``
+     - A reset in mid-batch, a reset during the following sweep, and a batch
+       whose lookups start in the first cycle after the sweep
 
 Test plan
 ---------

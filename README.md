@@ -65,7 +65,7 @@ and proofs are summarized below and given in full in
 | Folder | Contents |
 | --- | --- |
 | `rtl/` | Design, one folder per unit, file lists `gna.f` (design) and `gna_checkers.f` (bound assertions) |
-| `dv/` | Testbench (`tb/`), reference model (`model/`), generators (`gen/`), test cases (`tests/cases/`), unit testbenches of the memory interface, the FIFO and the SIMD core (`unit/`), mutant table (`mutants/`) |
+| `dv/` | Testbench (`tb/`), reference model (`model/`), generators (`gen/`), test cases (`tests/cases/`), unit testbenches of the memory interface, the FIFO, the SIMD core and the subgraph table (`unit/`), mutant table (`mutants/`) |
 | `formal/` | Proofs of the buffer coordinator, the split slot table, the read ID pool and the array feed |
 | `syn/` | Timing constraints |
 | `doc/` | Specification of ports, registers, descriptor, memory formats and arithmetic ([interface.rst](doc/interface.rst)), design review ([design_review.rst](doc/design_review.rst)), verification plan ([verification.rst](doc/verification.rst)) and measured results ([results.rst](doc/results.rst)) |
@@ -87,7 +87,7 @@ tool runs each step. The test plan is
 | `make formal` | SymbiYosys proofs (buffer coordinator, split slot table, read ID pool at small sizes, and the array feed with the combination scheduler) |
 | `make coverage` | Every top-level case in a Verilator build with line and branch coverage, each from a random initial state, failing below 90%; exclusions in `dv/coverage/exclusions.txt`, each with its reason |
 | `make mutants` | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each against its catching test |
-| `make test` | The unit testbenches (`make unit`: memory interface, FIFO, SIMD core) and the top-level cases tagged `ci`, each from a random register state, against the reference model, including the performance-target cases |
+| `make test` | The unit testbenches (`make unit`: memory interface, FIFO, SIMD core, subgraph table) and the top-level cases tagged `ci`, each from a random register state, against the reference model, including the performance-target cases |
 | `make test-all` | Every top-level case but the whole dataset graphs |
 | `make datasets` | The whole dataset graphs in both job orders |
 | `make perf` | The cases that measure the performance targets |
