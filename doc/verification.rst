@@ -155,7 +155,8 @@ so the first sweep starts from random RAM contents.
      - A batch that fills part of some buckets, and a later batch that inserts
        other keys there and looks up the first batch's keys, which must miss
    * - ``epoch_wrap``
-     - Fifteen batches, the sweep after the last, and batches during and after
+     - Two rounds of fifteen batches, the first with error 9 at epoch 14 and a
+       stop at epoch 15, each followed by the sweep and a batch started during
        it that must miss the first batch's keys
    * - ``stop``
      - A stop with items in flight and a stop during a sweep, each followed by

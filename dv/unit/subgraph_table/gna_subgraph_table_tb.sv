@@ -883,35 +883,40 @@ module gna_subgraph_table_tb;
     pair_keys($urandom_range(Buckets - 1), pair);
     first = pair[0:11];
 
-    // Batch 1 leaves entries of epoch 1 in one bucket pair
-    for (int batch = 1; batch <= EpochLast; batch++) begin
-      start_batch();
-      if (model.epoch != batch) model.fail($sformatf("batch %0d has epoch %0d", batch, model.epoch));
-      if (batch == 1) offer_keys(first);
-      keys.delete();
-      repeat (20) begin
-        global_id_t key = random_key();
-        if (key_bucket(key, 0) != key_bucket(pair[0], 0) && key_bucket(key, 1) != key_bucket(pair[0], 1))
-          keys.push_back(key);
+    // Wrap twice, the first time with error 9 in the batch of epoch 14 and a
+    // stop in that of epoch 15. Batch 1 leaves entries of epoch 1 in one
+    // bucket pair, and later batches keep out of it.
+    for (int round = 0; round < 2; round++) begin
+      for (int batch = round == 0 ? 1 : 2; batch <= EpochLast; batch++) begin
+        start_batch(round == 0 && batch == EpochLast - 1 ? 10 : MaxVertices);
+        if (model.epoch != batch) model.fail($sformatf("batch %0d has epoch %0d", batch, model.epoch));
+        if (batch == 1) offer_keys(first);
+        keys.delete();
+        repeat (20) begin
+          global_id_t key = random_key();
+          if (key_bucket(key, 0) != key_bucket(pair[0], 0) &&
+              key_bucket(key, 1) != key_bucket(pair[0], 1))
+            keys.push_back(key);
+        end
+        offer_keys(keys);
+        offer_keys(keys);
+        if (round == 0 && batch == EpochLast) begin
+          run_cycles(12);
+          stop_request = 1;
+        end
+        end_batch();
       end
-      offer_keys(keys);
-      offer_keys(keys);
+
+      // Start the next batch during the sweep, which takes epoch 1
+      sweeps = sweeps_done;
+      if (!sweep_pending && !sweep_running) model.fail("no sweep after the batch of epoch 15");
+      start_batch();
+      if (model.epoch != 1) model.fail($sformatf("batch after the sweep has epoch %0d", model.epoch));
+      offer_keys(first);
+      offer_keys(pair);
       end_batch();
+      if (sweeps_done != sweeps + 1) model.fail("the sweep did not end before the batch did");
     end
-
-    // The next batch starts during the sweep and takes epoch 1
-    sweeps = sweeps_done;
-    if (!sweep_pending && !sweep_running) model.fail("no sweep after the batch of epoch 15");
-    start_batch();
-    if (model.epoch != 1) model.fail($sformatf("batch after the sweep has epoch %0d", model.epoch));
-    offer_keys(first);
-    offer_keys(pair);
-    end_batch();
-    if (sweeps_done != sweeps + 1) model.fail("the sweep did not end before the batch did");
-
-    start_batch();
-    offer_keys(pair);
-    end_batch();
     finish_test();
   endtask
 
