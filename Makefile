@@ -21,11 +21,12 @@ ci: lint elab-gates formal coverage mutants test
 
 # Testbench builds that slang reads besides the shipped design: the top-level
 # testbench and the unit testbenches as the simulator builds them
-SLANG_BENCHES := gna_tb gna_mem_tb gna_fifo_tb gna_simd_core_tb gna_gl
+SLANG_BENCHES := gna_tb gna_mem_tb gna_fifo_tb gna_simd_core_tb gna_subgraph_table_tb gna_gl
 slang_gna_tb := --top gna_tb -f $(RTL_F) -f $(CHECK_F) -f $(TB_F)
 slang_gna_mem_tb := --top gna_mem_tb -f dv/unit/mem/mem.f
 slang_gna_fifo_tb := --top gna_fifo_tb -f dv/unit/fifo/fifo.f
 slang_gna_simd_core_tb := --top gna_simd_core_tb -f dv/unit/simd/simd.f
+slang_gna_subgraph_table_tb := --top gna_subgraph_table_tb -f dv/unit/subgraph_table/subgraph_table.f
 
 # Read the gate-level bench with the RTL top in place of the netlist, which
 # only synthesis makes and which needs the platform's cell models that slang
