@@ -372,3 +372,54 @@ row gives the finding, its severity, the fix and the test or run that covers it.
      - None needed.
      - ``review_hold_short_waits``, ``review_hold_group_edges``,
        ``review_hold_d16``, ``review_hold_reset_wait``, ``review_hold_random``
+   * - After a stop during a weight wait, copies of the array hold could stay
+       set when the unit's clock stopped, and a parameter mark in flight made
+       one more read of the parameter RAM after the stop.
+     - low
+     - The flush clears the hold tree and the marks, and no parameter is read
+       in a flush cycle. The copies at the loads clear in the second cycle of
+       the stop, while the clock gate is still held open.
+     - ``weights_stop_mark``, ``weights_abort_wait``, ``weights_error_wait``,
+       and the hold checker's flush assertions
+
+Record stores in RAM
+--------------------
+
+The scheduler's record slots and the edge unit's bitmap cache line state were
+moved out of flip-flops: the scheduler's records into two-port RAMs with a
+forward of the write in flight, and the bitmap cache's fill marks onto its fill
+slots, so that each set keeps only a valid bit, a pending bit and its tag. A
+reviewer who had no part in the change read both pipelines against the storage
+list and worked the cases below through them. Each row gives the finding, its
+severity, the fix and the test or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Finding
+     - Severity
+     - Fix
+     - Covering test or run
+   * - With skipping off, every resolved entry reads the bitmap cache's tag
+       store although no lookup uses it (1,043 reads in ``agg_sum_plain``).
+     - low
+     - Not fixed in this release, listed under known issues. The fix enables
+       the tag read only for entries that are looked up.
+     - A count of tag-store reads in a case with skipping off, not yet written
+   * - The intake reads the count copy of the record store for the first edge
+       of chunks 1 to 3 of a split record and discards the data, enabling five
+       macros each time (708 reads in ``review_store_sched_abort_reuse``).
+     - low
+     - Not fixed in this release, listed under known issues. The fix skips the
+       read for a chunk's first edge.
+     - A count of count-copy reads, not yet written
+   * - In both stores: the same word written and read in one cycle, writes in
+       consecutive cycles, a read in the cycle after a write, slots released
+       and taken again at once, pass starts and aborts with writes in flight,
+       fills returning for retagged sets, one stage held while the other
+       moves, and the first cycles after reset showed no fault.
+     - none
+     - None needed.
+     - ``review_store_bitmap_retag_wait``, ``review_store_sched_abort_reuse``,
+       ``store_bitmap_*``, ``store_sched_*``
