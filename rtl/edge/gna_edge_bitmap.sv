@@ -80,9 +80,11 @@ module gna_edge_bitmap
   logic [WordAddrWidth-1:0] r4_word_addr_q;
   logic [LineWidth-1:0] line;
   logic [SetWidth-1:0] set;
+  logic [SetWidth-1:0] next_set;
   logic [TagWidth-1:0] tag;
   logic lookup;
   logic forward;
+  logic forward_written;
   logic line_valid;
   logic line_pending;
   logic [TagWidth-1:0] line_tag;
@@ -99,8 +101,12 @@ module gna_edge_bitmap
   // Line state
   logic [Lines-1:0] line_valid_q;
   logic [Lines-1:0] line_pending_q;
-  logic [Lines-1:0][TagWidth-1:0] line_tag_q;
-  logic [Lines-1:0][FillWidth-1:0] line_fill_q;
+  logic tag_read;
+  logic [SetWidth-1:0] tag_read_set;
+  logic [TagWidth-1:0] stored_tag;
+  logic tag_written_q;
+  logic [SetWidth-1:0] tag_written_set_q;
+  logic [TagWidth-1:0] tag_written_tag_q;
   beat_t line_data;
   logic install_valid_q;
   logic [FillWidth-1:0] install_slot_q;
@@ -115,6 +121,9 @@ module gna_edge_bitmap
   logic [FillPtrWidth-1:0] fill_used;
   logic fill_room;
   logic [FillSlots-1:0][SetWidth-1:0] fill_set_q;
+  logic [FillSlots-1:0] fill_current_q;
+  logic [FillSlots-1:0] set_fills;
+  logic [FillWidth-1:0] set_fill;
   logic [FillSlots-1:0] fill_returned;
   logic [FillSlots-1:0][RefWidth-1:0] fill_refs_q;
   logic fill_free;
@@ -169,13 +178,32 @@ module gna_edge_bitmap
   assign tag = line[LineWidth-1:SetWidth];
   assign lookup = r4_valid_q && skip_en_i && !r4_error_q;
 
+  // Read the tag of the next lookup's set, or read the held lookup's set again. The tag
+  // store is read every cycle that a lookup waits, so its word is never more than one
+  // write behind.
+  assign next_set = lookup_word_addr_i[3+:SetWidth];
+  assign tag_read = move_o ? lookup_valid_i : r4_valid_q;
+  assign tag_read_set = move_o ? next_set : set;
+
+  // Find the set's outstanding fill among the fill slots
+  always_comb begin
+    set_fill = '0;
+    for (int unsigned i = 0; i < FillSlots; i++) begin
+      set_fills[i] = fill_current_q[i] && (fill_set_q[i] == set);
+      set_fill |= set_fills[i] ? FillWidth'(i) : '0;
+    end
+  end
+
   // Take a set's state from the stage behind while that stage retags it. A miss retags its
-  // set a cycle late, which keeps the tag compare off the line state's write enables.
+  // set a cycle late, which keeps the tag compare off the line state's write enables. A retag
+  // one cycle earlier met the tag read of this set, whose word is then undefined, so its tag
+  // is taken from the register of the last retag.
   assign forward = r5_allocate_q && (r5_set == set);
+  assign forward_written = tag_written_q && (tag_written_set_q == set);
   assign line_valid = !forward && line_valid_q[set];
   assign line_pending = forward || line_pending_q[set];
-  assign line_tag = forward ? r5_tag : line_tag_q[set];
-  assign line_fill = forward ? r5_alloc_slot_q : line_fill_q[set];
+  assign line_tag = forward ? r5_tag : (forward_written ? tag_written_tag_q : stored_tag);
+  assign line_fill = forward ? r5_alloc_slot_q : set_fill;
   assign match = (line_tag == tag);
   assign hit = line_valid && match;
   assign hit_pending = line_pending && match;
@@ -237,8 +265,7 @@ module gna_edge_bitmap
 
   // Drop a returning line whose set is being retagged in the same cycle, as it would have
   // been retagged already had its update not been delayed
-  assign fill_line = install_valid_q && line_pending_q[install_set_q] &&
-      (line_fill_q[install_set_q] == install_slot_q) &&
+  assign fill_line = install_valid_q && fill_current_q[install_slot_q] &&
       !(r5_allocate_q && (r5_set == install_set_q));
 
   // Retag a set a cycle after its miss
@@ -261,10 +288,34 @@ module gna_edge_bitmap
     end
   end
 
+  gna_ram_1r1w #(
+      .Depth       (Lines),
+      .Width       (TagWidth),
+      .SameWordRead(1'b1),
+      .HoldRead    (1'b0)
+  ) u_tags (
+      .clk_i  (clk_i),
+      .we_i   (r5_allocate_q),
+      .waddr_i(r5_set),
+      .wdata_i(r5_tag),
+      .re_i   (tag_read),
+      .raddr_i(tag_read_set),
+      .rdata_o(stored_tag)
+  );
+
+  // Keep the last retag for the lookup that read its set in the same cycle
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      tag_written_q <= 1'b0;
+    end else begin
+      tag_written_q <= r5_allocate_q;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (r5_allocate_q) begin
-      line_tag_q[r5_set]  <= r5_tag;
-      line_fill_q[r5_set] <= r5_alloc_slot_q;
+      tag_written_set_q <= r5_set;
+      tag_written_tag_q <= r5_tag;
     end
   end
 
@@ -319,6 +370,26 @@ module gna_edge_bitmap
   always_ff @(posedge clk_i) begin
     if (r5_allocate_q) begin
       fill_set_q[r5_alloc_slot_q] <= r5_set;
+    end
+  end
+
+  // Mark the fill that each pending set waits for. A retag drops the mark of the set's
+  // earlier fill, and an install drops its own.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      fill_current_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < FillSlots; i++) begin
+        if (r5_allocate_q && (fill_set_q[i] == r5_set)) begin
+          fill_current_q[i] <= 1'b0;
+        end
+      end
+      if (fill_line) begin
+        fill_current_q[install_slot_q] <= 1'b0;
+      end
+      if (r5_allocate_q) begin
+        fill_current_q[r5_alloc_slot_q] <= 1'b1;
+      end
     end
   end
 

@@ -27,7 +27,17 @@ module gna_edge_bitmap_checker
     input logic [    SetWidth-1:0] install_set_q,
     input logic                    fill_line,
     input logic [FillPtrWidth-1:0] fill_alloc_q,
-    input logic [FillPtrWidth-1:0] fill_alloc_next_q
+    input logic [FillPtrWidth-1:0] fill_alloc_next_q,
+    input logic                    r4_valid_q,
+    input logic                    r5_allocate_q,
+    input logic [    SetWidth-1:0] r5_set,
+    input logic [    TagWidth-1:0] r5_tag,
+    input logic [   FillWidth-1:0] r5_alloc_slot_q,
+    input logic                    tag_read,
+    input logic [    SetWidth-1:0] tag_read_set,
+    input logic [   FillSlots-1:0] fill_current_q,
+    input logic [   FillSlots-1:0] set_fills,
+    input logic [       Lines-1:0] line_pending_q
 );
 
   // Reference line state, retagged in the cycle of the miss
@@ -76,6 +86,46 @@ module gna_edge_bitmap_checker
       fill_line == reference_fill_line)
   else $error("gna_edge_bitmap: line install differs from an immediate retag");
 
+  // Every lookup reads its tag in the cycle before, also while it waits
+  tag_read_ahead :
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || clear_i) r4_valid_q |-> $past(
+      tag_read
+  ) && ($past(
+      tag_read_set
+  ) == set))
+  else $error("gna_edge_bitmap: lookup without a tag read of its set in the cycle before");
+
+  // A retag in the cycle of the lookup reaches it past the tag store
+  retag_forwarded :
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || clear_i)
+      lookup && r5_allocate_q && (r5_set == set) |->
+      !line_valid && line_pending && (line_tag == r5_tag) && (line_fill == r5_alloc_slot_q))
+  else $error("gna_edge_bitmap: retag in the lookup cycle not forwarded");
+
+  // A retag that met the tag read of the same set reaches the lookup a cycle later
+  written_tag_forwarded :
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || clear_i)
+      tag_read && r5_allocate_q && (tag_read_set == r5_set) ##1
+      lookup && !(r5_allocate_q && (r5_set == set)) |->
+      line_tag == $past(
+      r5_tag
+  ))
+  else $error("gna_edge_bitmap: retag during the tag read not forwarded");
+
+  // A pending set waits for exactly one marked fill, and a set that is not pending for none
+  one_fill_per_set :
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || clear_i)
+      r4_valid_q |-> $onehot0(
+      set_fills
+  ) && ((set_fills != '0) == line_pending_q[set]))
+  else $error("gna_edge_bitmap: fill marks out of step with the pending bit");
+
+  // A slot is free of its mark when it is allocated again
+  fill_mark_free :
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || clear_i)
+      r5_allocate_q |-> !fill_current_q[r5_alloc_slot_q])
+  else $error("gna_edge_bitmap: fill slot allocated while still marked");
+
   next_fill_slot :
   assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || clear_i)
       fill_alloc_next_q == fill_alloc_q + 1'b1)
@@ -103,5 +153,15 @@ bind gna_edge_bitmap gna_edge_bitmap_checker #(
     .install_set_q    (install_set_q),
     .fill_line        (fill_line),
     .fill_alloc_q     (fill_alloc_q),
-    .fill_alloc_next_q(fill_alloc_next_q)
+    .fill_alloc_next_q(fill_alloc_next_q),
+    .r4_valid_q       (r4_valid_q),
+    .r5_allocate_q    (r5_allocate_q),
+    .r5_set           (r5_set),
+    .r5_tag           (r5_tag),
+    .r5_alloc_slot_q  (r5_alloc_slot_q),
+    .tag_read         (tag_read),
+    .tag_read_set     (tag_read_set),
+    .fill_current_q   (fill_current_q),
+    .set_fills        (set_fills),
+    .line_pending_q   (line_pending_q)
 );
