@@ -84,7 +84,6 @@ module gna_edge_bitmap
   logic [TagWidth-1:0] tag;
   logic lookup;
   logic forward;
-  logic forward_written;
   logic line_valid;
   logic line_pending;
   logic [TagWidth-1:0] line_tag;
@@ -102,11 +101,10 @@ module gna_edge_bitmap
   logic [Lines-1:0] line_valid_q;
   logic [Lines-1:0] line_pending_q;
   logic tag_read;
-  logic [SetWidth-1:0] tag_read_set;
   logic [TagWidth-1:0] stored_tag;
-  logic tag_written_q;
-  logic [SetWidth-1:0] tag_written_set_q;
-  logic [TagWidth-1:0] tag_written_tag_q;
+  logic late_retag;
+  logic late_retag_q;
+  logic [TagWidth-1:0] late_tag_q;
   beat_t line_data;
   logic install_valid_q;
   logic [FillWidth-1:0] install_slot_q;
@@ -178,12 +176,28 @@ module gna_edge_bitmap
   assign tag = line[LineWidth-1:SetWidth];
   assign lookup = r4_valid_q && skip_en_i && !r4_error_q;
 
-  // Read the tag of the next lookup's set, or read the held lookup's set again. The tag
-  // store is read every cycle that a lookup waits, so its word is never more than one
-  // write behind.
+  // Read the tag of each lookup as it enters the stage. The tag store holds the word while
+  // the lookup waits, so a retag of the set from the cycle of the read on is kept beside
+  // it. A retag in the cycle of the read leaves the word undefined.
   assign next_set = lookup_word_addr_i[3+:SetWidth];
-  assign tag_read = move_o ? lookup_valid_i : r4_valid_q;
-  assign tag_read_set = move_o ? next_set : set;
+  assign tag_read = move_o && lookup_valid_i;
+  assign late_retag = r5_allocate_q && (move_o ? (r5_set == next_set) : (r5_set == set));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      late_retag_q <= 1'b0;
+    end else if (late_retag) begin
+      late_retag_q <= 1'b1;
+    end else if (move_o) begin
+      late_retag_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (late_retag) begin
+      late_tag_q <= r5_tag;
+    end
+  end
 
   // Find the set's outstanding fill among the fill slots
   always_comb begin
@@ -195,14 +209,11 @@ module gna_edge_bitmap
   end
 
   // Take a set's state from the stage behind while that stage retags it. A miss retags its
-  // set a cycle late, which keeps the tag compare off the line state's write enables. A retag
-  // one cycle earlier met the tag read of this set, whose word is then undefined, so its tag
-  // is taken from the register of the last retag.
+  // set a cycle late, which keeps the tag compare off the line state's write enables.
   assign forward = r5_allocate_q && (r5_set == set);
-  assign forward_written = tag_written_q && (tag_written_set_q == set);
   assign line_valid = !forward && line_valid_q[set];
   assign line_pending = forward || line_pending_q[set];
-  assign line_tag = forward ? r5_tag : (forward_written ? tag_written_tag_q : stored_tag);
+  assign line_tag = forward ? r5_tag : (late_retag_q ? late_tag_q : stored_tag);
   assign line_fill = forward ? r5_alloc_slot_q : set_fill;
   assign match = (line_tag == tag);
   assign hit = line_valid && match;
@@ -291,33 +302,16 @@ module gna_edge_bitmap
   gna_ram_1r1w #(
       .Depth       (Lines),
       .Width       (TagWidth),
-      .SameWordRead(1'b1),
-      .HoldRead    (1'b0)
+      .SameWordRead(1'b1)
   ) u_tags (
       .clk_i  (clk_i),
       .we_i   (r5_allocate_q),
       .waddr_i(r5_set),
       .wdata_i(r5_tag),
       .re_i   (tag_read),
-      .raddr_i(tag_read_set),
+      .raddr_i(next_set),
       .rdata_o(stored_tag)
   );
-
-  // Keep the last retag for the lookup that read its set in the same cycle
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || clear_i) begin
-      tag_written_q <= 1'b0;
-    end else begin
-      tag_written_q <= r5_allocate_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (r5_allocate_q) begin
-      tag_written_set_q <= r5_set;
-      tag_written_tag_q <= r5_tag;
-    end
-  end
 
   gna_ram_1r1w #(
       .Depth(Lines),

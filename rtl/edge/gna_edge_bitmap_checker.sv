@@ -33,8 +33,12 @@ module gna_edge_bitmap_checker
     input logic [    SetWidth-1:0] r5_set,
     input logic [    TagWidth-1:0] r5_tag,
     input logic [   FillWidth-1:0] r5_alloc_slot_q,
+    input logic                    move_o,
+    input logic [    SetWidth-1:0] next_set,
     input logic                    tag_read,
-    input logic [    SetWidth-1:0] tag_read_set,
+    input logic                    late_retag,
+    input logic                    late_retag_q,
+    input logic [    TagWidth-1:0] late_tag_q,
     input logic [   FillSlots-1:0] fill_current_q,
     input logic [   FillSlots-1:0] set_fills,
     input logic [       Lines-1:0] line_pending_q
@@ -86,14 +90,26 @@ module gna_edge_bitmap_checker
       fill_line == reference_fill_line)
   else $error("gna_edge_bitmap: line install differs from an immediate retag");
 
-  // Every lookup reads its tag in the cycle before, also while it waits
-  tag_read_ahead :
-  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || clear_i) r4_valid_q |-> $past(
-      tag_read
-  ) && ($past(
-      tag_read_set
-  ) == set))
-  else $error("gna_edge_bitmap: lookup without a tag read of its set in the cycle before");
+  // Tag read and retag of the cycle before
+  logic move_q;
+  logic tag_read_q;
+  logic [SetWidth-1:0] tag_read_set_q;
+  logic [TagWidth-1:0] r5_tag_q;
+  logic [TagWidth-1:0] late_tag_before_q;
+
+  always_ff @(posedge clk_i) begin
+    move_q <= move_o;
+    tag_read_q <= tag_read;
+    tag_read_set_q <= next_set;
+    r5_tag_q <= r5_tag;
+    late_tag_before_q <= late_tag_q;
+  end
+
+  // Every lookup reads its tag as it enters the stage and not again while it waits
+  tag_read_once :
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || clear_i)
+      r4_valid_q |-> (move_q ? (tag_read_q && (tag_read_set_q == set)) : !tag_read_q))
+  else $error("gna_edge_bitmap: lookup tag not read exactly once as the lookup enters");
 
   // A retag in the cycle of the lookup reaches it past the tag store
   retag_forwarded :
@@ -102,22 +118,38 @@ module gna_edge_bitmap_checker
       !line_valid && line_pending && (line_tag == r5_tag) && (line_fill == r5_alloc_slot_q))
   else $error("gna_edge_bitmap: retag in the lookup cycle not forwarded");
 
-  // A retag that met the tag read of the same set reaches the lookup a cycle later
-  written_tag_forwarded :
+  // A retag in the cycle of the tag read, whose word is undefined, or while the lookup
+  // waits is kept beside the word
+  late_retag_on_read :
   assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || clear_i)
-      tag_read && r5_allocate_q && (tag_read_set == r5_set) ##1
-      lookup && !(r5_allocate_q && (r5_set == set)) |->
-      line_tag == $past(
-      r5_tag
-  ))
-  else $error("gna_edge_bitmap: retag during the tag read not forwarded");
+      tag_read && r5_allocate_q && (next_set == r5_set) |-> late_retag)
+  else $error("gna_edge_bitmap: retag in the cycle of the tag read not kept");
+
+  late_retag_on_wait :
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || clear_i)
+      r4_valid_q && !move_o && r5_allocate_q && (r5_set == set) |-> late_retag)
+  else $error("gna_edge_bitmap: retag during the wait not kept");
+
+  late_retag_stored :
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || clear_i)
+      late_retag |=> late_retag_q && (late_tag_q == r5_tag_q))
+  else $error("gna_edge_bitmap: kept retag lost");
+
+  late_retag_held :
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || clear_i)
+      late_retag_q && !move_o && !late_retag |=> late_retag_q && (late_tag_q == late_tag_before_q))
+  else $error("gna_edge_bitmap: kept retag dropped while the lookup waits");
+
+  late_retag_used :
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || clear_i)
+      lookup && late_retag_q && !(r5_allocate_q && (r5_set == set)) |-> line_tag == late_tag_q)
+  else $error("gna_edge_bitmap: kept retag not used by the lookup");
 
   // A pending set waits for exactly one marked fill, and a set that is not pending for none
   one_fill_per_set :
   assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || clear_i)
-      r4_valid_q |-> $onehot0(
-      set_fills
-  ) && ((set_fills != '0) == line_pending_q[set]))
+      r4_valid_q |-> ((set_fills & (set_fills - 1'b1)) == '0) &&
+      ((set_fills != '0) == line_pending_q[set]))
   else $error("gna_edge_bitmap: fill marks out of step with the pending bit");
 
   // A slot is free of its mark when it is allocated again
@@ -159,8 +191,12 @@ bind gna_edge_bitmap gna_edge_bitmap_checker #(
     .r5_set           (r5_set),
     .r5_tag           (r5_tag),
     .r5_alloc_slot_q  (r5_alloc_slot_q),
+    .move_o           (move_o),
+    .next_set         (next_set),
     .tag_read         (tag_read),
-    .tag_read_set     (tag_read_set),
+    .late_retag       (late_retag),
+    .late_retag_q     (late_retag_q),
+    .late_tag_q       (late_tag_q),
     .fill_current_q   (fill_current_q),
     .set_fills        (set_fills),
     .line_pending_q   (line_pending_q)
