@@ -91,7 +91,7 @@ density_gna_gather = 0.60
 
 # Units whose macros are moved after macro placement so that their M4 pins
 # lie between the M5 tracks
-align_macros = gna_gather gna_comb_out gna_comb_wbuf
+align_macros = gna_gather gna_comb_out gna_comb_wbuf gna_edge
 
 # A wider halo where the channels between regfile macros ran out of tracks at
 # their pins
