@@ -97,6 +97,10 @@ align_macros = gna_gather gna_comb_out gna_comb_wbuf gna_edge
 # their pins
 halo_gna_comb_wbuf = 10 10
 
+# A wider hold margin where detailed routing took up to 17 ps of hold slack
+# from the write data pins of the regfile macros
+hold_margin_gna_edge = 25
+
 # Clock-tree insertion delay of each unit in ps, which the constraints give
 # the port clock. Each figure is the least insertion delay at the register
 # clock pins over WC and BC (at BC in every unit) of the run named above it,
@@ -113,8 +117,8 @@ clock_latency_gna_mem = 96
 clock_latency_gna_sched = 96
 # Clock-tree stage at 0, 196.0 ps
 clock_latency_gna_abc = 196
-# Clock-tree stage at 0, 140.8 ps
-clock_latency_gna_edge = 140
+# 0.9 of the layout at 140, 134.2 ps
+clock_latency_gna_edge = 120
 # Clock-tree stage at 0, 266.3 ps
 clock_latency_gna_gather = 266
 # Layout at 160, 141.9 ps
@@ -143,9 +147,10 @@ export CORE_MARGIN = 2
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Hold repair after the clock tree and after global routing, and the figures
-# of both corners at the end. Repairs aim 10 ps past zero hold slack, since
-# detailed routing moves hold by a few ps and no repair follows it.
-export HOLD_SLACK_MARGIN = 10
+# of both corners at the end. Repairs aim 10 ps past zero hold slack, or a
+# unit's own hold_margin_ figure, since detailed routing moves hold by a few
+# ps and no repair follows it.
+export HOLD_SLACK_MARGIN = $(or $(hold_margin_$(PNR_UNIT)),10)
 export POST_CTS_TCL = $(PNR_SCRIPTS)/hold_repair.tcl
 export POST_GLOBAL_ROUTE_TCL = $(PNR_SCRIPTS)/hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_SCRIPTS)/signoff_report.tcl
