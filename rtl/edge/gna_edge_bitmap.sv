@@ -80,6 +80,7 @@ module gna_edge_bitmap
   logic [WordAddrWidth-1:0] r4_word_addr_q;
   logic [LineWidth-1:0] line;
   logic [SetWidth-1:0] set;
+  logic [SetWidth-1:0] next_set;
   logic [TagWidth-1:0] tag;
   logic lookup;
   logic forward;
@@ -99,8 +100,11 @@ module gna_edge_bitmap
   // Line state
   logic [Lines-1:0] line_valid_q;
   logic [Lines-1:0] line_pending_q;
-  logic [Lines-1:0][TagWidth-1:0] line_tag_q;
-  logic [Lines-1:0][FillWidth-1:0] line_fill_q;
+  logic tag_read;
+  logic [TagWidth-1:0] stored_tag;
+  logic late_retag;
+  logic late_retag_q;
+  logic [TagWidth-1:0] late_tag_q;
   beat_t line_data;
   logic install_valid_q;
   logic [FillWidth-1:0] install_slot_q;
@@ -115,6 +119,9 @@ module gna_edge_bitmap
   logic [FillPtrWidth-1:0] fill_used;
   logic fill_room;
   logic [FillSlots-1:0][SetWidth-1:0] fill_set_q;
+  logic [FillSlots-1:0] fill_current_q;
+  logic [FillSlots-1:0] set_fills;
+  logic [FillWidth-1:0] set_fill;
   logic [FillSlots-1:0] fill_returned;
   logic [FillSlots-1:0][RefWidth-1:0] fill_refs_q;
   logic fill_free;
@@ -169,13 +176,45 @@ module gna_edge_bitmap
   assign tag = line[LineWidth-1:SetWidth];
   assign lookup = r4_valid_q && skip_en_i && !r4_error_q;
 
+  // Read the tag of each lookup as it enters the stage. The tag store holds the word while
+  // the lookup waits, so a retag of the set from the cycle of the read on is kept beside
+  // it. A retag in the cycle of the read leaves the word undefined.
+  assign next_set = lookup_word_addr_i[3+:SetWidth];
+  assign tag_read = move_o && lookup_valid_i;
+  assign late_retag = r5_allocate_q && (move_o ? (r5_set == next_set) : (r5_set == set));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      late_retag_q <= 1'b0;
+    end else if (late_retag) begin
+      late_retag_q <= 1'b1;
+    end else if (move_o) begin
+      late_retag_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (late_retag) begin
+      late_tag_q <= r5_tag;
+    end
+  end
+
+  // Find the set's outstanding fill among the fill slots
+  always_comb begin
+    set_fill = '0;
+    for (int unsigned i = 0; i < FillSlots; i++) begin
+      set_fills[i] = fill_current_q[i] && (fill_set_q[i] == set);
+      set_fill |= set_fills[i] ? FillWidth'(i) : '0;
+    end
+  end
+
   // Take a set's state from the stage behind while that stage retags it. A miss retags its
   // set a cycle late, which keeps the tag compare off the line state's write enables.
   assign forward = r5_allocate_q && (r5_set == set);
   assign line_valid = !forward && line_valid_q[set];
   assign line_pending = forward || line_pending_q[set];
-  assign line_tag = forward ? r5_tag : line_tag_q[set];
-  assign line_fill = forward ? r5_alloc_slot_q : line_fill_q[set];
+  assign line_tag = forward ? r5_tag : (late_retag_q ? late_tag_q : stored_tag);
+  assign line_fill = forward ? r5_alloc_slot_q : set_fill;
   assign match = (line_tag == tag);
   assign hit = line_valid && match;
   assign hit_pending = line_pending && match;
@@ -237,8 +276,7 @@ module gna_edge_bitmap
 
   // Drop a returning line whose set is being retagged in the same cycle, as it would have
   // been retagged already had its update not been delayed
-  assign fill_line = install_valid_q && line_pending_q[install_set_q] &&
-      (line_fill_q[install_set_q] == install_slot_q) &&
+  assign fill_line = install_valid_q && fill_current_q[install_slot_q] &&
       !(r5_allocate_q && (r5_set == install_set_q));
 
   // Retag a set a cycle after its miss
@@ -261,12 +299,19 @@ module gna_edge_bitmap
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (r5_allocate_q) begin
-      line_tag_q[r5_set]  <= r5_tag;
-      line_fill_q[r5_set] <= r5_alloc_slot_q;
-    end
-  end
+  gna_ram_1r1w #(
+      .Depth       (Lines),
+      .Width       (TagWidth),
+      .SameWordRead(1'b1)
+  ) u_tags (
+      .clk_i  (clk_i),
+      .we_i   (r5_allocate_q),
+      .waddr_i(r5_set),
+      .wdata_i(r5_tag),
+      .re_i   (tag_read),
+      .raddr_i(next_set),
+      .rdata_o(stored_tag)
+  );
 
   gna_ram_1r1w #(
       .Depth(Lines),
@@ -319,6 +364,26 @@ module gna_edge_bitmap
   always_ff @(posedge clk_i) begin
     if (r5_allocate_q) begin
       fill_set_q[r5_alloc_slot_q] <= r5_set;
+    end
+  end
+
+  // Mark the fill that each pending set waits for. A retag drops the mark of the set's
+  // earlier fill, and an install drops its own.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      fill_current_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < FillSlots; i++) begin
+        if (r5_allocate_q && (fill_set_q[i] == r5_set)) begin
+          fill_current_q[i] <= 1'b0;
+        end
+      end
+      if (fill_line) begin
+        fill_current_q[install_slot_q] <= 1'b0;
+      end
+      if (r5_allocate_q) begin
+        fill_current_q[r5_alloc_slot_q] <= 1'b1;
+      end
     end
   end
 

@@ -91,7 +91,7 @@ density_gna_gather = 0.60
 
 # Units whose macros are moved after macro placement so that their M4 pins
 # lie between the M5 tracks
-align_macros = gna_gather gna_comb_out gna_comb_wbuf
+align_macros = gna_gather gna_comb_out gna_comb_wbuf gna_edge
 
 # Units whose regfile macros get an M5 blockage over the strip between their
 # M4 pins and obstruction before global routing
@@ -104,6 +104,10 @@ hold_margin_gna_gather = 20
 # A wider halo where the channels between regfile macros ran out of tracks at
 # their pins
 halo_gna_comb_wbuf = 10 10
+
+# A wider hold margin where detailed routing took up to 17 ps of hold slack
+# from the write data pins of the regfile macros
+hold_margin_gna_edge = 25
 
 # Clock-tree insertion delay of each unit in ps, which the constraints give
 # the port clock. Each figure is the least insertion delay at the register
@@ -121,8 +125,8 @@ clock_latency_gna_mem = 96
 clock_latency_gna_sched = 96
 # Clock-tree stage at 0, 196.0 ps
 clock_latency_gna_abc = 196
-# Clock-tree stage at 0, 140.8 ps
-clock_latency_gna_edge = 140
+# 0.9 of the layout at 140, 134.2 ps
+clock_latency_gna_edge = 120
 # 0.85 of the clock-tree stage at 0, 266.3 ps
 clock_latency_gna_gather = 226
 # Layout at 160, 141.9 ps
