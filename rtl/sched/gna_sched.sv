@@ -2,6 +2,7 @@
 
 module gna_sched
   import gna_pkg::*;
+  import gna_sched_pkg::*;
 (
     input logic             clk_i,
     input logic             rst_ni,
@@ -12,11 +13,7 @@ module gna_sched
           gna_tile_if.sched tile
 );
 
-  localparam int unsigned RecSlots = 8;
-  localparam int unsigned RecSlotWidth = $clog2(RecSlots);
   localparam int unsigned EdgeIndexWidth = $clog2(MaxSample);
-  localparam int unsigned ChunkBeatsWidth = 6;
-  localparam int unsigned ChunkIndexWidth = $clog2(MaxChunks);
   localparam int unsigned StoreWidth = VertexWidth + 8 + BitmapWidth;
   localparam int unsigned StoreDepth = RecSlots * MaxSample;
   localparam int unsigned StoreAddrWidth = RecSlotWidth + EdgeIndexWidth;
@@ -31,18 +28,28 @@ module gna_sched
   // Record slots
   logic ready_valid;
   logic [RecSlotWidth-1:0] ready_slot;
-  vertex_t [RecSlots-1:0] slot_vertex;
-  logic [RecSlots-1:0][DegreeWidth-1:0] slot_degree;
-  bitmap_t [RecSlots-1:0] slot_self_bitmap;
-  coef_t [RecSlots-1:0] slot_self_coef;
-  logic [RecSlots-1:0] slot_disperse;
-  logic [RecSlots-1:0][2:0] slot_chunks;
-  logic [RecSlots-1:0][MaxChunks-1:0][MaxSegments-1:0][ChunkBeatsWidth-1:0] slot_beats;
-  logic [RecSlots-1:0][MaxChunks-1:0][MaxSegments-1:0][BlocksPerSegment-1:0] slot_zero;
+  logic [RecSlots-1:0] slot_single;
   logic intake_busy;
   logic opened;
   logic release_slot;
   logic [RecSlotWidth-1:0] release_index;
+
+  // Record store, one copy read by the dispatcher and a copy of the counts read by the intake
+  logic rec_we;
+  logic [RecAddrWidth-1:0] rec_waddr;
+  rec_word_t rec_wdata;
+  logic rec_re;
+  logic [RecAddrWidth-1:0] rec_raddr;
+  rec_word_t rec_rdata;
+  logic count_re;
+  logic [RecAddrWidth-1:0] count_raddr;
+  chunk_count_t count_rdata;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic count_base_valid;
+  logic count_base_forwarded;
+  chunk_count_t count_base;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Edge store
   logic store_we;
@@ -134,44 +141,74 @@ module gna_sched
   gna_sched_intake #(
       .RecSlots(RecSlots),
       .EdgeIndexWidth(EdgeIndexWidth),
-      .ChunkBeatsWidth(ChunkBeatsWidth),
       .StoreWidth(StoreWidth)
   ) u_intake (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .flush_i            (flush),
-      .self_en_i          (pass_cfg.self_en),
-      .mean_i             (mean),
-      .self_factor_i      (pass_cfg.self_factor),
-      .skip_en_i          (pass_cfg.skip_en),
-      .concentrated_only_i(pass_cfg.concentrated_only),
-      .threshold_i        (pass_cfg.threshold),
-      .row_mask_i         (row_mask_q),
-      .rec_valid_i        (rec.valid),
-      .rec_ready_o        (rec.ready),
-      .rec_head_i         (rec.head),
-      .rec_vertex_i       (rec.vertex),
-      .rec_degree_i       (rec.degree),
-      .rec_weight_i       (rec.weight),
-      .rec_bitmap_i       (rec.bitmap),
-      .rec_last_i         (rec.last),
-      .store_we_o         (store_we),
-      .store_waddr_o      (store_waddr),
-      .store_wdata_o      (store_wdata),
-      .ready_valid_o      (ready_valid),
-      .ready_slot_o       (ready_slot),
-      .slot_vertex_o      (slot_vertex),
-      .slot_degree_o      (slot_degree),
-      .slot_self_bitmap_o (slot_self_bitmap),
-      .slot_self_coef_o   (slot_self_coef),
-      .slot_disperse_o    (slot_disperse),
-      .slot_chunks_o      (slot_chunks),
-      .slot_beats_o       (slot_beats),
-      .slot_zero_o        (slot_zero),
-      .intake_busy_o      (intake_busy),
-      .opened_i           (opened),
-      .release_i          (release_slot),
-      .release_slot_i     (release_index)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .flush_i               (flush),
+      .self_en_i             (pass_cfg.self_en),
+      .mean_i                (mean),
+      .self_factor_i         (pass_cfg.self_factor),
+      .skip_en_i             (pass_cfg.skip_en),
+      .concentrated_only_i   (pass_cfg.concentrated_only),
+      .threshold_i           (pass_cfg.threshold),
+      .row_mask_i            (row_mask_q),
+      .rec_valid_i           (rec.valid),
+      .rec_ready_o           (rec.ready),
+      .rec_head_i            (rec.head),
+      .rec_vertex_i          (rec.vertex),
+      .rec_degree_i          (rec.degree),
+      .rec_weight_i          (rec.weight),
+      .rec_bitmap_i          (rec.bitmap),
+      .rec_last_i            (rec.last),
+      .store_we_o            (store_we),
+      .store_waddr_o         (store_waddr),
+      .store_wdata_o         (store_wdata),
+      .rec_we_o              (rec_we),
+      .rec_waddr_o           (rec_waddr),
+      .rec_wdata_o           (rec_wdata),
+      .count_re_o            (count_re),
+      .count_raddr_o         (count_raddr),
+      .count_rdata_i         (count_rdata),
+      .count_base_valid_o    (count_base_valid),
+      .count_base_forwarded_o(count_base_forwarded),
+      .count_base_o          (count_base),
+      .ready_valid_o         (ready_valid),
+      .ready_slot_o          (ready_slot),
+      .slot_single_o         (slot_single),
+      .intake_busy_o         (intake_busy),
+      .opened_i              (opened),
+      .release_i             (release_slot),
+      .release_slot_i        (release_index)
+  );
+
+  gna_ram_1r1w #(
+      .Depth(RecDepth),
+      .Width(RecWidth)
+  ) u_record_store (
+      .clk_i  (clk_i),
+      .we_i   (rec_we),
+      .waddr_i(rec_waddr),
+      .wdata_i(rec_wdata),
+      .re_i   (rec_re),
+      .raddr_i(rec_raddr),
+      .rdata_o(rec_rdata)
+  );
+
+  // The intake forwards its last write where it reads the same word
+  gna_ram_1r1w #(
+      .Depth(RecDepth),
+      .Width(CountWidth),
+      .SameWordRead(1'b1),
+      .HoldRead(1'b0)
+  ) u_count_store (
+      .clk_i  (clk_i),
+      .we_i   (rec_we),
+      .waddr_i(rec_waddr),
+      .wdata_i(rec_wdata.counts),
+      .re_i   (count_re),
+      .raddr_i(count_raddr),
+      .rdata_o(count_rdata)
   );
 
   gna_ram_1r1w #(
@@ -229,8 +266,7 @@ module gna_sched
   );
 
   gna_sched_dispatch #(
-      .RecSlots(RecSlots),
-      .ChunkBeatsWidth(ChunkBeatsWidth)
+      .RecSlots(RecSlots)
   ) u_dispatch (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -240,15 +276,11 @@ module gna_sched
       .self_en_i         (pass_cfg.self_en),
       .ready_valid_i     (ready_valid),
       .ready_slot_i      (ready_slot),
-      .slot_vertex_i     (slot_vertex),
-      .slot_self_bitmap_i(slot_self_bitmap),
-      .slot_self_coef_i  (slot_self_coef),
-      .slot_degree_i     (slot_degree),
-      .slot_disperse_i   (slot_disperse),
-      .slot_chunks_i     (slot_chunks),
-      .slot_beats_i      (slot_beats),
-      .slot_zero_i       (slot_zero),
+      .slot_single_i     (slot_single),
       .opened_o          (opened),
+      .rec_re_o          (rec_re),
+      .rec_raddr_o       (rec_raddr),
+      .rec_rdata_i       (rec_rdata),
       .tile_valid_i      (tile_head_valid),
       .tile_bank_i       (tile_head_bank),
       .tile_vertices_i   (tile_head_vertices),

@@ -2,56 +2,67 @@
 
 module gna_sched_checker
   import gna_pkg::*;
+  import gna_sched_pkg::*;
 (
-    input logic                                               clk_i,
-    input logic                                               rst_ni,
-    input logic                                               flush_i,
-    input bitmap_t                                            row_mask_i,
-    input logic                                               pass_start_i,
-    input vertex_t                                            first_i,
+    input logic                                                  clk_i,
+    input logic                                                  rst_ni,
+    input logic                                                  flush_i,
+    input bitmap_t                                               row_mask_i,
+    input logic                                                  pass_start_i,
+    input vertex_t                                               first_i,
     // Records
-    input logic                                               rec_valid_i,
-    input logic                                               rec_ready_i,
-    input logic                                               rec_head_i,
-    input vertex_t                                            rec_vertex_i,
+    input logic                                                  rec_valid_i,
+    input logic                                                  rec_ready_i,
+    input logic                                                  rec_head_i,
+    input vertex_t                                               rec_vertex_i,
+    // Record store
+    input logic                                                  store_we_i,
+    input logic         [    RecAddrWidth-1:0]                   store_waddr_i,
+    input rec_word_t                                             store_wdata_i,
+    input logic                                                  store_re_i,
+    input logic         [    RecAddrWidth-1:0]                   store_raddr_i,
+    input rec_word_t                                             store_rdata_i,
+    input logic                                                  count_base_valid_i,
+    input logic                                                  count_base_forwarded_i,
+    input chunk_count_t                                          count_base_i,
     // Gather requests
-    input logic                                               greq_valid_i,
-    input logic                                               greq_ready_i,
-    input logic      [       CoreWidth-1:0]                   greq_core_i,
-    input logic      [    AccSlotWidth-1:0]                   greq_slot_i,
-    input vertex_t                                            greq_source_i,
-    input logic      [    SegmentWidth-1:0]                   greq_segment_i,
-    input logic      [BlocksPerSegment-1:0]                   greq_mask_i,
-    input coef_t                                              greq_coef_i,
+    input logic                                                  greq_valid_i,
+    input logic                                                  greq_ready_i,
+    input logic         [       CoreWidth-1:0]                   greq_core_i,
+    input logic         [    AccSlotWidth-1:0]                   greq_slot_i,
+    input vertex_t                                               greq_source_i,
+    input logic         [    SegmentWidth-1:0]                   greq_segment_i,
+    input logic         [BlocksPerSegment-1:0]                   greq_mask_i,
+    input coef_t                                                 greq_coef_i,
     // Work units
-    input logic                                               open_valid_i,
-    input logic                                               open_ready_i,
-    input logic      [       CoreWidth-1:0]                   open_core_i,
-    input logic      [    AccSlotWidth-1:0]                   open_slot_i,
-    input logic      [   ExpBeatsWidth-1:0]                   open_beats_i,
-    input logic      [                 2:0]                   open_blocks_i,
-    input logic      [    SegmentWidth-1:0]                   open_segment_i,
-    input logic                                               open_split_i,
-    input logic      [  SplitSlotWidth-1:0]                   open_split_slot_i,
-    input abc_addr_t                                          open_abc_addr_i,
-    input logic      [        NumCores-1:0]                   free_valid_i,
-    input logic      [        NumCores-1:0][AccSlotWidth-1:0] free_slot_i,
+    input logic                                                  open_valid_i,
+    input logic                                                  open_ready_i,
+    input logic         [       CoreWidth-1:0]                   open_core_i,
+    input logic         [    AccSlotWidth-1:0]                   open_slot_i,
+    input logic         [   ExpBeatsWidth-1:0]                   open_beats_i,
+    input logic         [                 2:0]                   open_blocks_i,
+    input logic         [    SegmentWidth-1:0]                   open_segment_i,
+    input logic                                                  open_split_i,
+    input logic         [  SplitSlotWidth-1:0]                   open_split_slot_i,
+    input abc_addr_t                                             open_abc_addr_i,
+    input logic         [        NumCores-1:0]                   free_valid_i,
+    input logic         [        NumCores-1:0][AccSlotWidth-1:0] free_slot_i,
     // Split slots
-    input logic                                               retire_valid_i,
-    input logic      [  SplitSlotWidth-1:0]                   retire_slot_i,
-    input logic                                               final_valid_i,
-    input logic                                               final_ready_i,
-    input logic      [  SplitSlotWidth-1:0]                   final_slot_i,
-    input logic                                               split_alloc_i,
-    input logic      [  SplitSlotWidth-1:0]                   split_free_slot_i,
-    input logic      [      SplitSlots-1:0]                   split_allocated_i,
-    input logic      [      SplitSlots-1:0][             2:0] split_planned_i,
-    input logic      [      SplitSlots-1:0][             2:0] split_retired_i,
+    input logic                                                  retire_valid_i,
+    input logic         [  SplitSlotWidth-1:0]                   retire_slot_i,
+    input logic                                                  final_valid_i,
+    input logic                                                  final_ready_i,
+    input logic         [  SplitSlotWidth-1:0]                   final_slot_i,
+    input logic                                                  split_alloc_i,
+    input logic         [  SplitSlotWidth-1:0]                   split_free_slot_i,
+    input logic         [      SplitSlots-1:0]                   split_allocated_i,
+    input logic         [      SplitSlots-1:0][             2:0] split_planned_i,
+    input logic         [      SplitSlots-1:0][             2:0] split_retired_i,
     // Tiles
-    input logic                                               tile_open_valid_i,
-    input logic                                               tile_open_ready_i,
-    input vertex_t                                            tile_open_first_i,
-    input logic      [       TileWidth-1:0]                   tile_open_vertices_i
+    input logic                                                  tile_open_valid_i,
+    input logic                                                  tile_open_ready_i,
+    input vertex_t                                               tile_open_first_i,
+    input logic         [       TileWidth-1:0]                   tile_open_vertices_i
 );
 
   logic open_fire;
@@ -61,6 +72,11 @@ module gna_sched_checker
   logic retired_in_range;
   logic [BlocksPerSegment-1:0] row_blocks;
   vertex_t next_vertex_q;
+  rec_word_t shadow_q[RecDepth];
+  logic [RecDepth-1:0] written_q;
+  logic read_q;
+  logic read_seen_q;
+  logic [RecAddrWidth-1:0] read_addr_q;
 
   assign open_fire  = open_valid_i && open_ready_i;
   assign final_fire = final_valid_i && final_ready_i;
@@ -110,6 +126,58 @@ module gna_sched_checker
       next_vertex_q <= next_vertex_q + 1'b1;
     end
   end
+
+  // Keep the last word written to each entry of the record store
+  always_ff @(posedge clk_i) begin
+    if (store_we_i) begin
+      shadow_q[store_waddr_i] <= store_wdata_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+      read_q <= 1'b0;
+      read_seen_q <= 1'b0;
+    end else begin
+      if (store_re_i) begin
+        read_seen_q <= 1'b1;
+      end
+      if (store_we_i) begin
+        written_q[store_waddr_i] <= 1'b1;
+      end
+      read_q <= store_re_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (store_re_i) begin
+      read_addr_q <= store_raddr_i;
+    end
+  end
+
+  // Record store
+  record_read_current :
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
+      read_q |-> written_q[read_addr_q] && (store_rdata_i == shadow_q[read_addr_q]))
+  else $error("gna_sched: dispatcher read a record word other than the last one written");
+
+  // A later chunk decides its walk from the word of the unit before it
+  record_held_word :
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || flush_i)
+      store_re_i && (store_raddr_i[ChunkIndexWidth-1:0] != '0) |-> read_seen_q
+      && (read_addr_q == store_raddr_i - 1'b1) && (store_rdata_i == shadow_q[read_addr_q]))
+  else $error("gna_sched: dispatcher walked a chunk on a word of another unit");
+
+  count_base_current :
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || flush_i)
+      count_base_valid_i |-> written_q[store_waddr_i]
+      && (count_base_i == shadow_q[store_waddr_i].counts))
+  else $error("gna_sched: intake added to counts other than the last ones written");
+
+  count_base_forwarded :
+  cover property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || flush_i)
+      count_base_valid_i && count_base_forwarded_i);
 
   // Records
   record_in_order :
@@ -247,48 +315,57 @@ module gna_sched_checker
 endmodule
 
 bind gna_sched gna_sched_checker u_sched_checker (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
-    .flush_i             (flush),
-    .row_mask_i          (row_mask_q),
-    .pass_start_i        (pass_start),
-    .first_i             (pass_cfg.first),
-    .rec_valid_i         (rec.valid),
-    .rec_ready_i         (rec.ready),
-    .rec_head_i          (rec.head),
-    .rec_vertex_i        (rec.vertex),
-    .greq_valid_i        (greq.valid),
-    .greq_ready_i        (greq.ready),
-    .greq_core_i         (greq.core),
-    .greq_slot_i         (greq.slot),
-    .greq_source_i       (greq.source),
-    .greq_segment_i      (greq.segment),
-    .greq_mask_i         (greq.mask),
-    .greq_coef_i         (greq.coef),
-    .open_valid_i        (work.open_valid),
-    .open_ready_i        (work.open_ready),
-    .open_core_i         (work.open_core),
-    .open_slot_i         (work.open_slot),
-    .open_beats_i        (work.open_beats),
-    .open_blocks_i       (work.open_blocks),
-    .open_segment_i      (work.open_segment),
-    .open_split_i        (work.open_split),
-    .open_split_slot_i   (work.open_split_slot),
-    .open_abc_addr_i     (work.open_abc_addr),
-    .free_valid_i        (work.free_valid),
-    .free_slot_i         (work.free_slot),
-    .retire_valid_i      (work.retire_valid),
-    .retire_slot_i       (work.retire_slot),
-    .final_valid_i       (work.final_valid),
-    .final_ready_i       (work.final_ready),
-    .final_slot_i        (work.final_slot),
-    .split_alloc_i       (split_alloc),
-    .split_free_slot_i   (split_free_slot),
-    .split_allocated_i   (split_allocated),
-    .split_planned_i     (split_planned_count),
-    .split_retired_i     (split_retired_count),
-    .tile_open_valid_i   (tile.open_valid),
-    .tile_open_ready_i   (tile.open_ready),
-    .tile_open_first_i   (tile.open_first),
-    .tile_open_vertices_i(tile.open_vertices)
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .flush_i               (flush),
+    .row_mask_i            (row_mask_q),
+    .pass_start_i          (pass_start),
+    .first_i               (pass_cfg.first),
+    .rec_valid_i           (rec.valid),
+    .rec_ready_i           (rec.ready),
+    .rec_head_i            (rec.head),
+    .rec_vertex_i          (rec.vertex),
+    .store_we_i            (rec_we),
+    .store_waddr_i         (rec_waddr),
+    .store_wdata_i         (rec_wdata),
+    .store_re_i            (rec_re),
+    .store_raddr_i         (rec_raddr),
+    .store_rdata_i         (rec_rdata),
+    .count_base_valid_i    (count_base_valid),
+    .count_base_forwarded_i(count_base_forwarded),
+    .count_base_i          (count_base),
+    .greq_valid_i          (greq.valid),
+    .greq_ready_i          (greq.ready),
+    .greq_core_i           (greq.core),
+    .greq_slot_i           (greq.slot),
+    .greq_source_i         (greq.source),
+    .greq_segment_i        (greq.segment),
+    .greq_mask_i           (greq.mask),
+    .greq_coef_i           (greq.coef),
+    .open_valid_i          (work.open_valid),
+    .open_ready_i          (work.open_ready),
+    .open_core_i           (work.open_core),
+    .open_slot_i           (work.open_slot),
+    .open_beats_i          (work.open_beats),
+    .open_blocks_i         (work.open_blocks),
+    .open_segment_i        (work.open_segment),
+    .open_split_i          (work.open_split),
+    .open_split_slot_i     (work.open_split_slot),
+    .open_abc_addr_i       (work.open_abc_addr),
+    .free_valid_i          (work.free_valid),
+    .free_slot_i           (work.free_slot),
+    .retire_valid_i        (work.retire_valid),
+    .retire_slot_i         (work.retire_slot),
+    .final_valid_i         (work.final_valid),
+    .final_ready_i         (work.final_ready),
+    .final_slot_i          (work.final_slot),
+    .split_alloc_i         (split_alloc),
+    .split_free_slot_i     (split_free_slot),
+    .split_allocated_i     (split_allocated),
+    .split_planned_i       (split_planned_count),
+    .split_retired_i       (split_retired_count),
+    .tile_open_valid_i     (tile.open_valid),
+    .tile_open_ready_i     (tile.open_ready),
+    .tile_open_first_i     (tile.open_first),
+    .tile_open_vertices_i  (tile.open_vertices)
 );

@@ -2,12 +2,13 @@
 
 module gna_sched_dispatch
   import gna_pkg::*;
+  import gna_sched_pkg::rec_word_t;
 #(
     parameter int unsigned RecSlots = 4,
-    parameter int unsigned ChunkBeatsWidth = 6,
     localparam int unsigned RecSlotWidth = $clog2(RecSlots),
     localparam int unsigned QueuedWidth = $clog2(AccSlots + 1),
-    localparam int unsigned ChunkIndexWidth = $clog2(MaxChunks)
+    localparam int unsigned ChunkIndexWidth = $clog2(MaxChunks),
+    localparam int unsigned RecAddrWidth = RecSlotWidth + ChunkIndexWidth
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -19,15 +20,12 @@ module gna_sched_dispatch
     // Record slots
     input logic ready_valid_i,
     input logic [RecSlotWidth-1:0] ready_slot_i,
-    input vertex_t [RecSlots-1:0] slot_vertex_i,
-    input bitmap_t [RecSlots-1:0] slot_self_bitmap_i,
-    input coef_t [RecSlots-1:0] slot_self_coef_i,
-    input logic [RecSlots-1:0][DegreeWidth-1:0] slot_degree_i,
-    input logic [RecSlots-1:0] slot_disperse_i,
-    input logic [RecSlots-1:0][2:0] slot_chunks_i,
-    input logic [RecSlots-1:0][MaxChunks-1:0][MaxSegments-1:0][ChunkBeatsWidth-1:0] slot_beats_i,
-    input logic [RecSlots-1:0][MaxChunks-1:0][MaxSegments-1:0][BlocksPerSegment-1:0] slot_zero_i,
+    input logic [RecSlots-1:0] slot_single_i,
     output logic opened_o,
+    // Record store read port
+    output logic rec_re_o,
+    output logic [RecAddrWidth-1:0] rec_raddr_o,
+    input rec_word_t rec_rdata_i,
     // Open tiles
     input logic tile_valid_i,
     input logic tile_bank_i,
@@ -81,36 +79,34 @@ module gna_sched_dispatch
   abc_addr_t vertex_base_q;
   abc_addr_t segment_base_q;
 
-  logic disperse;
   logic last_chunk;
   logic last_segment;
   logic last_unit;
   logic last_of_tile;
   logic generate_unit;
   logic [2:0] last_blocks;
-  logic [ExpBeatsWidth-1:0] whole_beats;
-  logic [BlocksPerSegment-1:0] whole_zero;
 
-  // Generated unit
+  // Generated unit, with its record word from the store in the same stage
   logic a_valid_q;
   logic [RecSlotWidth-1:0] a_rec_slot_q;
   logic [SegmentWidth-1:0] a_segment_q;
   logic [ChunkIndexWidth-1:0] a_chunk_q;
-  logic a_split_q;
-  logic a_split_first_q;
   logic a_vertex_first_q;
-  logic a_last_q;
-  vertex_t a_vertex_q;
+  logic a_last_unit_q;
   logic a_self_q;
-  logic [BlocksPerSegment-1:0] a_self_blocks_q;
-  coef_t a_self_coef_q;
-  logic [2:0] a_planned_q;
-  logic [ExpBeatsWidth-1:0] a_beats_q;
-  logic [BlocksPerSegment-1:0] a_zero_q;
   logic [2:0] a_blocks_q;
-  logic [DegreeWidth-1:0] a_degree_q;
   logic a_bank_q;
   abc_addr_t a_abc_addr_q;
+  logic a_split;
+  logic a_split_first;
+  logic a_last;
+  vertex_t a_vertex;
+  logic [BlocksPerSegment-1:0] a_self_blocks;
+  coef_t a_self_coef;
+  logic [2:0] a_planned;
+  logic [ExpBeatsWidth-1:0] a_beats;
+  logic [BlocksPerSegment-1:0] a_zero;
+  logic [DegreeWidth-1:0] a_degree;
   logic a_take;
 
   // Units waiting for the open handshake
@@ -149,23 +145,19 @@ module gna_sched_dispatch
   logic split_ok;
 
   assign rec_slot = ready_slot_i;
-  assign disperse = slot_disperse_i[rec_slot];
-  assign last_chunk = !disperse || (3'(chunk_q) == slot_chunks_i[rec_slot] - 3'd1);
+  // Chunk 0 is last for a whole record or a single chunk. A later chunk follows a unit of the
+  // same record, whose word the store still holds.
+  assign last_chunk = (chunk_q == '0) ? slot_single_i[rec_slot]
+      : (3'(chunk_q) == rec_rdata_i.head.chunks - 3'd1);
   assign last_segment = ((SegmentWidth + 1)'(segment_q) == segments_per_row_i - 1'b1);
   assign last_unit = last_chunk && last_segment;
   assign last_of_tile = (tile_index_q == tile_vertices_i - 1'b1);
   assign last_blocks = (blocks_per_row_i[1:0] == 2'd0) ? 3'd4 : {1'b0, blocks_per_row_i[1:0]};
   assign generate_unit = ready_valid_i && tile_valid_i && (!a_valid_q || a_take);
 
-  // Sum the chunk counts for a whole vertex
-  always_comb begin
-    whole_beats = '0;
-    whole_zero  = '0;
-    for (int k = 0; k < MaxChunks; k++) begin
-      whole_beats += ExpBeatsWidth'(slot_beats_i[rec_slot][k][segment_q]);
-      whole_zero |= slot_zero_i[rec_slot][k][segment_q];
-    end
-  end
+  // Read the unit's chunk word. A whole record walks chunk 0 alone.
+  assign rec_re_o = generate_unit;
+  assign rec_raddr_o = {rec_slot, chunk_q};
 
   // Walk chunks, segments, vertices and tiles
   always_ff @(posedge clk_i) begin
@@ -218,24 +210,26 @@ module gna_sched_dispatch
       a_rec_slot_q <= rec_slot;
       a_segment_q <= segment_q;
       a_chunk_q <= chunk_q;
-      a_split_q <= disperse;
-      a_split_first_q <= disperse && (chunk_q == '0);
       a_vertex_first_q <= (segment_q == '0) && (chunk_q == '0);
-      a_last_q <= last_unit && (slot_degree_i[rec_slot] != '0);
-      a_vertex_q <= slot_vertex_i[rec_slot];
+      a_last_unit_q <= last_unit;
       a_self_q <= self_en_i && (chunk_q == '0);
-      a_self_blocks_q <= slot_self_bitmap_i[rec_slot][BlocksPerSegment*segment_q+:BlocksPerSegment];
-      a_self_coef_q <= slot_self_coef_i[rec_slot];
-      a_planned_q <= slot_chunks_i[rec_slot];
-      a_beats_q <= disperse ? ExpBeatsWidth'(slot_beats_i[rec_slot][chunk_q][segment_q])
-                            : whole_beats;
-      a_zero_q <= disperse ? slot_zero_i[rec_slot][chunk_q][segment_q] : whole_zero;
       a_blocks_q <= last_segment ? last_blocks : 3'(BlocksPerSegment);
-      a_degree_q <= slot_degree_i[rec_slot];
       a_bank_q <= tile_bank_i;
       a_abc_addr_q <= segment_base_q;
     end
   end
+
+  // Fields of the record word, which the store holds until the next read
+  assign a_split = rec_rdata_i.head.disperse;
+  assign a_split_first = a_split && (a_chunk_q == '0);
+  assign a_last = a_last_unit_q && (rec_rdata_i.head.degree != '0);
+  assign a_vertex = rec_rdata_i.head.vertex;
+  assign a_self_blocks = rec_rdata_i.head.self_bitmap[BlocksPerSegment*a_segment_q+:BlocksPerSegment];
+  assign a_self_coef = rec_rdata_i.head.self_coef;
+  assign a_planned = rec_rdata_i.head.chunks;
+  assign a_beats = rec_rdata_i.counts[a_segment_q].beats;
+  assign a_zero = rec_rdata_i.counts[a_segment_q].zero;
+  assign a_degree = rec_rdata_i.head.degree;
 
   // Pick the next core with a free accumulator slot, in turn
   always_comb begin
@@ -253,8 +247,8 @@ module gna_sched_dispatch
   end
 
   // Later segments of a whole vertex stay on the vertex's core
-  assign core = (a_split_q || a_vertex_first_q) ? any_core_index : vertex_core_q;
-  assign core_ok = (a_split_q || a_vertex_first_q) ? any_core : core_free[vertex_core_q];
+  assign core = (a_split || a_vertex_first_q) ? any_core_index : vertex_core_q;
+  assign core_ok = (a_split || a_vertex_first_q) ? any_core : core_free[vertex_core_q];
 
   always_comb begin
     acc_slot = '0;
@@ -265,10 +259,10 @@ module gna_sched_dispatch
     end
   end
 
-  assign split_ok = !a_split_first_q || split_free_i;
+  assign split_ok = !a_split_first || split_free_i;
   assign a_take = a_valid_q && !open_full && core_ok && split_ok;
-  assign split_alloc_o = a_take && a_split_first_q;
-  assign split_planned_o = a_planned_q;
+  assign split_alloc_o = a_take && a_split_first;
+  assign split_planned_o = a_planned;
 
   // Reserve the accumulator slot when the unit is chosen
   always_ff @(posedge clk_i) begin
@@ -287,7 +281,7 @@ module gna_sched_dispatch
           end
         end
       end
-      if (a_take && (a_split_q || a_vertex_first_q)) begin
+      if (a_take && (a_split || a_vertex_first_q)) begin
         next_core_q   <= core + 1'b1;
         vertex_core_q <= core;
       end
@@ -312,23 +306,23 @@ module gna_sched_dispatch
   end
 
   // Queue the chosen unit for its open handshake
-  assign split_slot = a_split_first_q ? split_free_slot_i : split_slot_q;
+  assign split_slot = a_split_first ? split_free_slot_i : split_slot_q;
   assign open_wdata = {
     a_rec_slot_q,
     a_chunk_q,
-    a_last_q,
-    a_vertex_q,
+    a_last,
+    a_vertex,
     a_self_q,
-    a_self_blocks_q,
-    a_self_coef_q,
+    a_self_blocks,
+    a_self_coef,
     core,
     acc_slot,
-    a_beats_q,
+    a_beats,
     a_blocks_q,
     a_segment_q,
-    a_zero_q,
-    a_degree_q,
-    a_split_q,
+    a_zero,
+    a_degree,
+    a_split,
     split_slot,
     a_bank_q,
     a_abc_addr_q

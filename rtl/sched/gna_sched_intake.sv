@@ -2,14 +2,18 @@
 
 module gna_sched_intake
   import gna_pkg::*;
+  import gna_sched_pkg::chunk_count_t;
+  import gna_sched_pkg::rec_head_t;
+  import gna_sched_pkg::rec_word_t;
 #(
     parameter int unsigned RecSlots = 4,
     parameter int unsigned EdgeIndexWidth = 5,
-    parameter int unsigned ChunkBeatsWidth = 6,
     parameter int unsigned StoreWidth = VertexWidth + 8 + BitmapWidth,
     localparam int unsigned RecSlotWidth = $clog2(RecSlots),
     localparam int unsigned OrderCountWidth = $clog2(RecSlots + 1),
-    localparam int unsigned StoreAddrWidth = RecSlotWidth + EdgeIndexWidth
+    localparam int unsigned StoreAddrWidth = RecSlotWidth + EdgeIndexWidth,
+    localparam int unsigned ChunkIndexWidth = $clog2(MaxChunks),
+    localparam int unsigned RecAddrWidth = RecSlotWidth + ChunkIndexWidth
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -35,17 +39,22 @@ module gna_sched_intake
     output logic store_we_o,
     output logic [StoreAddrWidth-1:0] store_waddr_o,
     output logic [StoreWidth-1:0] store_wdata_o,
+    // Record store write port, shared by both copies
+    output logic rec_we_o,
+    output logic [RecAddrWidth-1:0] rec_waddr_o,
+    output rec_word_t rec_wdata_o,
+    // Count copy read port
+    output logic count_re_o,
+    output logic [RecAddrWidth-1:0] count_raddr_o,
+    input chunk_count_t count_rdata_i,
+    // Counts that a beat adds to, read only by the bound checker
+    output logic count_base_valid_o,
+    output logic count_base_forwarded_o,
+    output chunk_count_t count_base_o,
     // Record slots
     output logic ready_valid_o,
     output logic [RecSlotWidth-1:0] ready_slot_o,
-    output vertex_t [RecSlots-1:0] slot_vertex_o,
-    output logic [RecSlots-1:0][DegreeWidth-1:0] slot_degree_o,
-    output bitmap_t [RecSlots-1:0] slot_self_bitmap_o,
-    output coef_t [RecSlots-1:0] slot_self_coef_o,
-    output logic [RecSlots-1:0] slot_disperse_o,
-    output logic [RecSlots-1:0][2:0] slot_chunks_o,
-    output logic [RecSlots-1:0][MaxChunks-1:0][MaxSegments-1:0][ChunkBeatsWidth-1:0] slot_beats_o,
-    output logic [RecSlots-1:0][MaxChunks-1:0][MaxSegments-1:0][BlocksPerSegment-1:0] slot_zero_o,
+    output logic [RecSlots-1:0] slot_single_o,
     output logic intake_busy_o,
     // Slot hand-back
     input logic opened_i,
@@ -53,12 +62,13 @@ module gna_sched_intake
     input logic [RecSlotWidth-1:0] release_slot_i
 );
 
-  localparam int unsigned ChunkIndexWidth = $clog2(MaxChunks);
-
   // Acceptance state
   logic expect_head_q;
   logic [RecSlotWidth-1:0] write_slot_q;
   logic [EdgeIndexWidth-1:0] write_index_q;
+  logic fill_disperse_q;
+  logic [ChunkIndexWidth-1:0] accept_chunk;
+  logic [RecSlotWidth-1:0] accept_slot;
   logic [RecSlots-1:0] busy_q;
   logic free_any;
   logic [RecSlotWidth-1:0] free_slot;
@@ -76,28 +86,34 @@ module gna_sched_intake
   logic in_last_q;
   logic [RecSlotWidth-1:0] in_slot_q;
   logic [EdgeIndexWidth-1:0] in_index_q;
+  logic [ChunkIndexWidth-1:0] in_chunk_q;
+  logic in_first_q;
   vertex_t in_vertex_q;
   logic [DegreeWidth-1:0] in_degree_q;
   logic signed [7:0] in_weight_q;
   bitmap_t in_bitmap_q;
 
-  // Per-slot record fields
-  vertex_t [RecSlots-1:0] vertex_q;
-  logic [RecSlots-1:0][DegreeWidth-1:0] degree_q;
-  bitmap_t [RecSlots-1:0] self_bitmap_q;
-  coef_t [RecSlots-1:0] self_coef_q;
-  logic [RecSlots-1:0] disperse_q;
-  logic [RecSlots-1:0][2:0] chunks_q;
-  logic [RecSlots-1:0][MaxChunks-1:0][MaxSegments-1:0][ChunkBeatsWidth-1:0] beats_q;
-  logic [RecSlots-1:0][MaxChunks-1:0][MaxSegments-1:0][BlocksPerSegment-1:0] zero_q;
+  // Control bits of each slot that are needed before the dispatcher reads the store
+  logic [RecSlots-1:0] single_q;
+  logic [RecSlots-1:0] empty_q;
+
+  // Header of the record being filled
+  rec_head_t fill_head_q;
+  rec_head_t head;
 
   // Beat terms per segment
   bitmap_t bitmap;
   logic [MaxSegments-1:0][2:0] term_beats;
   logic [MaxSegments-1:0][BlocksPerSegment-1:0] term_zero;
-  logic [ChunkIndexWidth-1:0] in_chunk;
   logic [DegreeWidth-1:0] mean_count;
   logic [12:0] self_coef;
+
+  // Count update and forwarding
+  logic count_hit;
+  logic forward_q;
+  chunk_count_t forward_counts_q;
+  chunk_count_t base;
+  chunk_count_t counts;
 
   // Accept a header only when a slot is free
   always_comb begin
@@ -118,18 +134,29 @@ module gna_sched_intake
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin
       expect_head_q <= 1'b1;
-      write_slot_q  <= '0;
+      write_slot_q <= '0;
       write_index_q <= '0;
+      fill_disperse_q <= 1'b0;
     end else if (accept) begin
       if (rec_head_i) begin
         write_index_q <= '0;
-        write_slot_q  <= free_slot;
+        write_slot_q <= free_slot;
+        fill_disperse_q <= !concentrated_only_i && (rec_degree_i > threshold_i);
       end else begin
         write_index_q <= write_index_q + 1'b1;
       end
       expect_head_q <= rec_last_i;
     end
   end
+
+  // Deal edge i of a split record to chunk i mod 4, the order in which request issue replays
+  // it. A whole record adds every edge into chunk 0, so the dispatcher reads its sums in one word.
+  assign accept_slot  = rec_head_i ? free_slot : write_slot_q;
+  assign accept_chunk = (rec_head_i || !fill_disperse_q) ? '0 : write_index_q[ChunkIndexWidth-1:0];
+
+  // Read the chunk that the edge adds to
+  assign count_re_o    = accept && !rec_head_i;
+  assign count_raddr_o = {accept_slot, accept_chunk};
 
   // Register the beat
   always_ff @(posedge clk_i) begin
@@ -142,10 +169,12 @@ module gna_sched_intake
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      in_head_q   <= rec_head_i;
-      in_last_q   <= rec_last_i;
-      in_slot_q   <= rec_head_i ? free_slot : write_slot_q;
-      in_index_q  <= write_index_q;
+      in_head_q <= rec_head_i;
+      in_last_q <= rec_last_i;
+      in_slot_q <= accept_slot;
+      in_index_q <= write_index_q;
+      in_chunk_q <= accept_chunk;
+      in_first_q  <= !rec_head_i && (accept_chunk != '0) && (write_index_q < EdgeIndexWidth'(MaxChunks));
       in_vertex_q <= rec_vertex_i;
       in_degree_q <= rec_degree_i;
       in_weight_q <= rec_weight_i;
@@ -154,10 +183,7 @@ module gna_sched_intake
   end
 
   // Force every block present when skipping is off
-  assign bitmap   = in_bitmap_q | {BitmapWidth{!skip_en_i}};
-
-  // Deal edge i to chunk i mod 4, the order in which request issue replays a split segment
-  assign in_chunk = in_index_q[ChunkIndexWidth-1:0];
+  assign bitmap = in_bitmap_q | {BitmapWidth{!skip_en_i}};
 
   // Count the blocks of every segment in one step
   always_comb begin
@@ -175,42 +201,76 @@ module gna_sched_intake
   assign mean_count = (mean_i && (in_degree_q != '0)) ? in_degree_q : DegreeWidth'(1);
   assign self_coef  = 13'(self_factor_i) * 13'(mean_count);
 
-  // Record fields from the header
+  // Header of a new record
+  always_comb begin
+    head.vertex = in_vertex_q;
+    head.degree = in_degree_q;
+    head.self_bitmap = bitmap;
+    head.self_coef = coef_t'(self_coef);
+    head.disperse = fill_disperse_q;
+    head.chunks = (in_degree_q >= DegreeWidth'(MaxChunks)) ? 3'(MaxChunks) : in_degree_q[2:0];
+  end
+
   always_ff @(posedge clk_i) begin
     if (in_valid_q && in_head_q) begin
-      vertex_q[in_slot_q] <= in_vertex_q;
-      degree_q[in_slot_q] <= in_degree_q;
-      self_bitmap_q[in_slot_q] <= bitmap;
-      self_coef_q[in_slot_q] <= coef_t'(self_coef);
-      disperse_q[in_slot_q] <= !concentrated_only_i && (in_degree_q > threshold_i);
-      chunks_q[in_slot_q] <= (in_degree_q >= DegreeWidth'(MaxChunks)) ? 3'(MaxChunks) : in_degree_q[2:0];
+      fill_head_q <= head;
     end
   end
 
-  // Beat and zero counts per chunk and segment
   always_ff @(posedge clk_i) begin
-    if (in_valid_q) begin
-      for (int k = 0; k < MaxChunks; k++) begin
-        for (int s = 0; s < MaxSegments; s++) begin
-          if (in_head_q) begin
-            if ((k == 0) && self_en_i) begin
-              beats_q[in_slot_q][k][s] <= ChunkBeatsWidth'(term_beats[s]);
-              zero_q[in_slot_q][k][s]  <= term_zero[s];
-            end else begin
-              beats_q[in_slot_q][k][s] <= '0;
-              zero_q[in_slot_q][k][s]  <= '0;
-            end
-          end else if (in_chunk == ChunkIndexWidth'(k)) begin
-            beats_q[in_slot_q][k][s] <= beats_q[in_slot_q][k][s] + ChunkBeatsWidth'(term_beats[s]);
-            zero_q[in_slot_q][k][s]  <= zero_q[in_slot_q][k][s] | term_zero[s];
-          end
-        end
+    if (!rst_ni) begin
+      single_q <= '0;
+      empty_q  <= '0;
+    end else if (in_valid_q && in_head_q) begin
+      single_q[in_slot_q] <= !head.disperse || (head.chunks == 3'd1);
+      empty_q[in_slot_q]  <= (in_degree_q == '0);
+    end
+  end
+
+  // Take the counts of the previous write to the same word from the forwarding register, since
+  // the store returns no data for a word read while it is written
+  assign count_hit = rec_we_o && count_re_o && (rec_waddr_o == count_raddr_o);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      forward_q <= 1'b0;
+    end else begin
+      forward_q <= count_hit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (count_hit) begin
+      forward_counts_q <= counts;
+    end
+  end
+
+  // Start each chunk from zero at its first edge
+  always_comb begin
+    if (in_first_q) begin
+      base = '0;
+    end else if (forward_q) begin
+      base = forward_counts_q;
+    end else begin
+      base = count_rdata_i;
+    end
+  end
+
+  // Beat and zero counts of the written chunk
+  always_comb begin
+    for (int s = 0; s < MaxSegments; s++) begin
+      if (in_head_q) begin
+        counts[s].beats = self_en_i ? ExpBeatsWidth'(term_beats[s]) : '0;
+        counts[s].zero  = self_en_i ? term_zero[s] : '0;
+      end else begin
+        counts[s].beats = base[s].beats + ExpBeatsWidth'(term_beats[s]);
+        counts[s].zero  = base[s].zero | term_zero[s];
       end
     end
   end
 
   // Track slot ownership
-  // A record without edges frees its slot once its units are opened, because no request reads it.
+  // A record without edges frees its slot once its units are opened, because no request reads it
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin
       busy_q <= '0;
@@ -220,7 +280,7 @@ module gna_sched_intake
           busy_q[i] <= 1'b1;
         end else if (release_i && (release_slot_i == RecSlotWidth'(i))) begin
           busy_q[i] <= 1'b0;
-        end else if (opened_i && (ready_slot_o == RecSlotWidth'(i)) && (degree_q[i] == '0)) begin
+        end else if (opened_i && (ready_slot_o == RecSlotWidth'(i)) && empty_q[i]) begin
           busy_q[i] <= 1'b0;
         end
       end
@@ -251,14 +311,16 @@ module gna_sched_intake
   assign store_waddr_o = {in_slot_q, in_index_q};
   assign store_wdata_o = {in_vertex_q, in_weight_q, bitmap};
 
-  assign slot_vertex_o = vertex_q;
-  assign slot_degree_o = degree_q;
-  assign slot_self_bitmap_o = self_bitmap_q;
-  assign slot_self_coef_o = self_coef_q;
-  assign slot_disperse_o = disperse_q;
-  assign slot_chunks_o = chunks_q;
-  assign slot_beats_o = beats_q;
-  assign slot_zero_o = zero_q;
+  // Record store
+  assign rec_we_o = in_valid_q;
+  assign rec_waddr_o = {in_slot_q, in_chunk_q};
+  assign rec_wdata_o = '{head: in_head_q ? head : fill_head_q, counts: counts};
+
+  assign count_base_valid_o = in_valid_q && !in_head_q && !in_first_q;
+  assign count_base_forwarded_o = forward_q;
+  assign count_base_o = base;
+
+  assign slot_single_o = single_q;
   assign intake_busy_o = in_valid_q || !expect_head_q || (busy_q != '0);
 
 endmodule

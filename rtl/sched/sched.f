@@ -1,3 +1,4 @@
+rtl/sched/gna_sched_pkg.sv
 rtl/sched/gna_sched_split.sv
 rtl/sched/gna_sched_intake.sv
 rtl/sched/gna_sched_tile.sv
