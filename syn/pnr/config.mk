@@ -91,7 +91,7 @@ density_gna_gather = 0.60
 
 # Units whose macros are moved after macro placement so that their M4 pins
 # lie between the M5 tracks
-align_macros = gna_gather gna_comb_out gna_comb_wbuf
+align_macros = gna_gather gna_comb_out gna_comb_wbuf gna_sched
 
 # A wider halo where the channels between regfile macros ran out of tracks at
 # their pins
@@ -109,8 +109,8 @@ halo_gna_comb_wbuf = 10 10
 clock_latency_gna_cmd = 74
 # Layout at 117, 96.2 ps
 clock_latency_gna_mem = 96
-# Layout at 102, 96.1 ps
-clock_latency_gna_sched = 96
+# 0.85 of the clock-tree stage at 0, 84.1 ps
+clock_latency_gna_sched = 71
 # Clock-tree stage at 0, 196.0 ps
 clock_latency_gna_abc = 196
 # Clock-tree stage at 0, 140.8 ps
