@@ -91,7 +91,7 @@ density_gna_gather = 0.60
 
 # Units whose macros are moved after macro placement so that their M4 pins
 # lie between the M5 tracks
-align_macros = gna_gather gna_comb_out gna_comb_wbuf gna_edge
+align_macros = gna_gather gna_comb_out gna_comb_wbuf gna_edge gna_sched
 
 # Units whose regfile macros get an M5 blockage over the strip between their
 # M4 pins and obstruction before global routing
@@ -121,8 +121,8 @@ hold_margin_gna_edge = 25
 clock_latency_gna_cmd = 74
 # Layout at 117, 96.2 ps
 clock_latency_gna_mem = 96
-# Layout at 102, 96.1 ps
-clock_latency_gna_sched = 96
+# 0.85 of the clock-tree stage at 0, 84.1 ps
+clock_latency_gna_sched = 71
 # Clock-tree stage at 0, 196.0 ps
 clock_latency_gna_abc = 196
 # 0.9 of the layout at 140, 134.2 ps
