@@ -903,20 +903,21 @@ unless its instance forwards or discards that read.
      - 0
      - Every array over 4,096 bits is in RAM.
    * - Scheduler
-     - Record slots, eight vertex records of 762 bits
-     - 6,096
-     - None that this section allows, so the store is a miss. The intake
-       fills one record while the dispatch reads another in the same cycle.
-       See the storage list of the verification guide.
+     - None
+     - 0
+     - The record slots are in RAM, one copy read by the dispatch and a copy of
+       the counts read by the intake, written together. Two control bits per
+       slot, read by the dispatch before the store, stay in flip-flops.
    * - Edge unit
-     - Bitmap cache line state, a valid bit, a pending bit, a tag and a fill
-       slot for each of 128 sets
-     - 4,352
-     - None that this section allows, so the store is a miss. A lookup, a
-       fill check, a retag and an install reach up to three sets in one cycle,
-       and a pass start clears every valid and pending bit. The beat rings, the
-       fetch and record reorder buffers and the bitmap cache's lines and fill
-       buffer are in RAM.
+     - None
+     - 0
+     - Every array over 4,096 bits is in RAM. The bitmap cache keeps its tags
+       in a two-port RAM of 128 x 27 bits, which the RAM wrapper holds in
+       registers because it is under the limit, and its valid and pending bits
+       in flip-flops as a control array that a pass start clears at once. The
+       fill that a pending set waits for is marked on its fill slot. The beat
+       rings, the fetch and record reorder buffers and the bitmap cache's lines
+       and fill buffer are in RAM.
    * - Gather unit
      - Block valid bits and retagged-slot marks of the source window
      - 4,096 each

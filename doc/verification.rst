@@ -400,12 +400,17 @@ wrappers, and adding up the fields that one module indexes by the same entry.
      - ``rtl/sched/gna_sched_intake.sv``
      - record slots, 8 x 762
      - 6,096
-     - Flip-flops, a miss (below)
+     - RAM, a 32 x 314 two-port RAM read by the dispatch and a 32 x 192 copy
+       of the counts read by the intake, written together. Two control bits per
+       slot stay in flip-flops (below)
    * - Edge unit
      - ``rtl/edge/gna_edge_bitmap.sv``
      - bitmap cache line state, 128 x 34
      - 4,352
-     - Flip-flops, a miss (below)
+     - Tags in ``u_tags``, a 128 x 27 two-port RAM that the wrapper keeps in
+       registers. Valid and pending bits in flip-flops, a control array of two
+       bits per set. The fill slot field is replaced by a mark on each of the
+       32 fill slots (below)
    * - Combination weight buffer
      - ``rtl/comb/gna_comb_wbuf.sv``
      - ``u_stage``, 32 x 524
@@ -435,27 +440,36 @@ wrappers, and adding up the fields that one module indexes by the same entry.
      - RAM, two 32 x 2,048 copies per core written together
 
 The current blocks of the combination array, ``block_q``, are the array's
-operand pipeline and meet the rule. Two record stores over 4,096 bits stay in
-flip-flops without a reason that the rule allows, which admits only pipeline
-and skid registers and control arrays of one or two bits per entry. Both are
-misses against the Storage section of the interface specification, and moving
-either into RAM changes its unit's pipeline.
+operand pipeline and meet the rule. No record store over 4,096 bits stays in
+flip-flops. The two record stores that did were moved as follows.
 
-* The scheduler's record slots hold, for each of eight vertex records, the
-  vertex, degree, self bitmap, self coefficient, split flag and chunk count
-  (122 bits) and a beat count and zero marks per chunk and segment (640 bits).
-  In one cycle the intake writes the record it is filling, adding an edge's
-  counts into one chunk of every segment, while the dispatch reads the record
-  at the head of the ready queue. The dispatch uses that record's chunk count
-  and split flag in the same cycle to step its walk, and it sums the counts of
-  all four chunks of one segment. One RAM would need two read ports, and both
-  stages use their read in the cycle that they address it.
-* The edge unit's bitmap cache keeps a valid bit, a pending bit, a 27-bit tag
-  and a 5-bit fill slot for each of 128 sets. In one cycle the lookup reads
-  every field of one set without a register stage, the returning fill reads
-  the pending bit and fill slot of another set, a retag writes the set that
-  missed in the cycle before and the fill's install writes the second set. A pass start clears every valid and
-  pending bit. Counted apart, the tags and fill slots are exactly 4,096 bits.
+* The scheduler keeps each record as one word per chunk. Every word holds the
+  record's vertex, degree, self bitmap, self coefficient, split flag and chunk
+  count, and the beat count and zero marks of all 16 segments for its chunk. A
+  record that is not split adds every edge into chunk 0, so the dispatch reads
+  the sums of a segment from one word. The dispatch reads the word of a unit
+  when it generates the unit and uses it in the next stage. The intake reads
+  the counts of the chunk that an edge adds to when it takes the edge, from a
+  copy of the counts written together with the store. Where it reads the word
+  written in the same cycle, it takes the counts from a forwarding register.
+  Two bits per slot stay in flip-flops because the dispatch needs them before
+  its read: whether chunk 0 is the record's last chunk and whether the record
+  has no edges. The header of the record being filled is held in a register,
+  since every chunk word carries it. The bound checker keeps the last word
+  written to each entry and asserts that the dispatch's read, the word that a
+  later chunk walks on and the counts that the intake adds to all equal it.
+* The edge unit's bitmap cache kept a valid bit, a pending bit, a 27-bit tag
+  and a 5-bit fill slot for each of 128 sets. The fill slot is now held by the
+  fill. Each of the 32 fill slots carries a mark while its set waits for it, so
+  the lookup finds a pending set's fill among the slots that record its set,
+  and a returning fill checks its own mark. The tags are in a two-port RAM that
+  the lookup reads as it enters its stage. The word is held while the lookup
+  waits, and a retag of the same set in the cycle of the read or later is kept
+  in a register that the lookup takes instead, because a read of the word being
+  written is undefined. The valid and pending bits stay in flip-flops, a
+  control array of two bits per set that a pass start clears at once. The tags
+  take 3,456 bits, under the limit, so the RAM wrapper keeps them in registers
+  and the layout has no macro for them.
 
 The gather unit's block valid bits (``valid_q``) and retagged-slot marks
 (``written_q``) in ``rtl/gather/gna_gather_tags.sv`` are one bit per window
