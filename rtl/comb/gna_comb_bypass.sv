@@ -72,7 +72,9 @@ module gna_comb_bypass
   logic          [BlockCountWidth-1:0] block_q;
   abc_addr_t                           addr_q;
   addr_t                               row_addr_q;
+  logic                                row_carry_q;
   addr_t                               block_addr_q;
+  logic                                block_carry_q;
   addr_t                               map_addr_q;
   vertex_t                             map_first_q;
   logic          [     AddrLowWidth:0] map_low_q;
@@ -89,6 +91,10 @@ module gna_comb_bypass
   addr_t                               tile_map_addr;
   logic          [     AddrLowWidth:0] mul_low;
   addr_t                               mul_product;
+  logic          [     AddrLowWidth:0] row_low;
+  logic          [  AddrHighWidth-1:0] row_high;
+  logic          [     AddrLowWidth:0] block_low;
+  logic          [  AddrHighWidth-1:0] block_high;
 
   assign tile_ready_o = enable_i && (state_q == BypassIdle) && (read_valid_q == '0);
 
@@ -115,23 +121,33 @@ module gna_comb_bypass
     map_low_q[AddrLowWidth-1:0]
   };
 
+  // Step the row and block addresses in halves, with the carry between the halves a step
+  // behind. The carry of the last step is added to the high half where the line is read.
+  assign row_low = {1'b0, row_addr_q[AddrLowWidth-1:0]} + {1'b0, out_stride_i[AddrLowWidth-1:0]};
+  assign row_high = row_addr_q[AddrWidth-1:AddrLowWidth]
+      + AddrHighWidth'(out_stride_i[31:AddrLowWidth]) + AddrHighWidth'(row_carry_q);
+  assign block_low = {1'b0, block_addr_q[AddrLowWidth-1:0]} + (AddrLowWidth + 1)'(BlockBytes);
+  assign block_high = block_addr_q[AddrWidth-1:AddrLowWidth] + AddrHighWidth'(block_carry_q);
+
   // Walk the rows and their blocks, with the tile's row address found by shift and add
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin
-      state_q      <= BypassIdle;
-      mul_acc_q    <= '0;
-      mul_cand_q   <= '0;
-      mul_plier_q  <= '0;
-      mul_carry_q  <= 1'b0;
-      left_q       <= '0;
-      block_q      <= '0;
-      addr_q       <= '0;
-      row_addr_q   <= '0;
-      block_addr_q <= '0;
-      map_addr_q   <= '0;
-      map_first_q  <= '0;
-      map_low_q    <= '0;
-      channels_q   <= '0;
+      state_q       <= BypassIdle;
+      mul_acc_q     <= '0;
+      mul_cand_q    <= '0;
+      mul_plier_q   <= '0;
+      mul_carry_q   <= 1'b0;
+      left_q        <= '0;
+      block_q       <= '0;
+      addr_q        <= '0;
+      row_addr_q    <= '0;
+      row_carry_q   <= 1'b0;
+      block_addr_q  <= '0;
+      block_carry_q <= 1'b0;
+      map_addr_q    <= '0;
+      map_first_q   <= '0;
+      map_low_q     <= '0;
+      channels_q    <= '0;
     end else begin
       case (state_q)
         BypassIdle: begin
@@ -150,13 +166,15 @@ module gna_comb_bypass
         BypassBase: begin
           map_low_q <= {1'b0, map_addr_q[AddrLowWidth-1:0]} + {1'b0, map_offset[AddrLowWidth-1:0]};
           if (mul_plier_q == '0) begin
-            state_q      <= BypassRun;
-            row_addr_q   <= mul_product;
-            block_addr_q <= mul_product;
-            map_addr_q   <= tile_map_addr;
-            block_q      <= '0;
-            addr_q       <= '0;
-            channels_q   <= outputs_i;
+            state_q       <= BypassRun;
+            row_addr_q    <= mul_product;
+            row_carry_q   <= 1'b0;
+            block_addr_q  <= mul_product;
+            block_carry_q <= 1'b0;
+            map_addr_q    <= tile_map_addr;
+            block_q       <= '0;
+            addr_q        <= '0;
+            channels_q    <= outputs_i;
           end else begin
             if (mul_plier_q[0]) begin
               mul_acc_q <= {
@@ -179,16 +197,19 @@ module gna_comb_bypass
             if (tile_end) begin
               state_q <= BypassIdle;
             end else if (row_end) begin
-              left_q       <= left_q - 1'b1;
-              block_q      <= '0;
-              row_addr_q   <= row_addr_q + addr_t'(out_stride_i);
-              block_addr_q <= row_addr_q + addr_t'(out_stride_i);
-              map_addr_q   <= map_addr_q + addr_t'(8);
-              channels_q   <= outputs_i;
+              left_q        <= left_q - 1'b1;
+              block_q       <= '0;
+              row_addr_q    <= {row_high, row_low[AddrLowWidth-1:0]};
+              row_carry_q   <= row_low[AddrLowWidth];
+              block_addr_q  <= {row_high, row_low[AddrLowWidth-1:0]};
+              block_carry_q <= row_low[AddrLowWidth];
+              map_addr_q    <= map_addr_q + addr_t'(8);
+              channels_q    <= outputs_i;
             end else begin
-              block_q      <= block_q + 1'b1;
-              block_addr_q <= block_addr_q + addr_t'(BlockBytes);
-              channels_q   <= channels_q - (OutputWidth + 1)'(BlockBytes);
+              block_q       <= block_q + 1'b1;
+              block_addr_q  <= {block_high, block_low[AddrLowWidth-1:0]};
+              block_carry_q <= block_low[AddrLowWidth];
+              channels_q    <= channels_q - (OutputWidth + 1)'(BlockBytes);
             end
           end
         end
@@ -198,7 +219,7 @@ module gna_comb_bypass
   end
 
   always_comb begin
-    read.line      = block_addr_q[AddrWidth-1:6];
+    read.line      = {block_high, block_addr_q[AddrLowWidth-1:6]};
     read.quarters  = (channels_q >= (OutputWidth + 1)'(BlockBytes)) ? 3'd4 : 3'(channels_q >> 4);
     read.block     = block_q;
     read.row_end   = row_end;
