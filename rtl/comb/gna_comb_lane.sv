@@ -25,6 +25,7 @@ module gna_comb_lane
   localparam int unsigned PartWidth = 8 + ScaleWidth;
   localparam int unsigned HalfWidth = ScaleWidth + 17;
   localparam int unsigned Stages = 8;
+  localparam int unsigned Half = 16;
 
   logic        [          31:0]                      bias_q;
   logic        [ScaleWidth-1:0]                      scale_q;
@@ -92,10 +93,18 @@ module gna_comb_lane
     end
   end
 
-  // Add the bias
+  // Add the bias in halves, the high half for either carry of the low half
+  logic [  Half:0] value_low;
+  logic [Half-1:0] value_high;
+  logic [Half-1:0] value_high_carry;
+
+  assign value_low = {1'b0, s0_sum_q[Half-1:0]} + {1'b0, s0_bias_q[Half-1:0]};
+  assign value_high = s0_sum_q[31:Half] + s0_bias_q[31:Half];
+  assign value_high_carry = s0_sum_q[31:Half] + s0_bias_q[31:Half] + Half'(1);
+
   always_ff @(posedge clk_i) begin
     if (valid_q[0]) begin
-      s1_value_q <= s0_sum_q + s0_bias_q;
+      s1_value_q <= {value_low[Half] ? value_high_carry : value_high, value_low[Half-1:0]};
       s1_scale_q <= s0_scale_q;
       s1_shift_q <= s0_shift_q;
     end
