@@ -130,19 +130,34 @@ module gna_comb_out
   assign desc        = vertex_first_i ? desc_head : desc_q;
 
   // Step the vertex addresses
-  addr_t                  row_addr_q;
-  addr_t                  map_addr_q;
-  logic  [ TileWidth-1:0] offset_q;
-  logic  [CountWidth-1:0] index_q;
-  addr_t                  row_addr;
-  addr_t                  map_addr;
-  logic  [ TileWidth-1:0] offset;
-  logic  [CountWidth-1:0] index;
+  localparam int unsigned RowLowWidth = AddrWidth / 2;
+  localparam int unsigned RowHighWidth = AddrWidth - RowLowWidth;
 
-  assign row_addr = vertex_first_i ? desc_head.row_addr : row_addr_q + addr_t'(out_stride_i);
+  addr_t                    row_addr_q;
+  addr_t                    map_addr_q;
+  logic  [   TileWidth-1:0] offset_q;
+  logic  [  CountWidth-1:0] index_q;
+  addr_t                    row_addr;
+  addr_t                    map_addr;
+  logic  [   TileWidth-1:0] offset;
+  logic  [  CountWidth-1:0] index;
+  logic  [   RowLowWidth:0] row_low;
+  logic  [RowHighWidth-1:0] row_high;
+  logic  [RowHighWidth-1:0] row_high_carry;
+  addr_t                    row_step;
+
+  // Add the stride in halves, the high half for either carry of the low half
+  assign row_low = {1'b0, row_addr_q[RowLowWidth-1:0]} + {1'b0, out_stride_i[RowLowWidth-1:0]};
+  assign row_high = row_addr_q[AddrWidth-1:RowLowWidth]
+      + RowHighWidth'(out_stride_i[31:RowLowWidth]);
+  assign row_high_carry = row_addr_q[AddrWidth-1:RowLowWidth]
+      + RowHighWidth'(out_stride_i[31:RowLowWidth]) + RowHighWidth'(1);
+  assign row_step = {row_low[RowLowWidth] ? row_high_carry : row_high, row_low[RowLowWidth-1:0]};
+
+  assign row_addr = vertex_first_i ? desc_head.row_addr : row_step;
   assign map_addr = vertex_first_i ? desc_head.bitmap_addr : map_addr_q + addr_t'(8);
-  assign offset   = vertex_first_i ? desc_head.offset : offset_q + 1'b1;
-  assign index    = vertex_first_i ? '0 : index_q + 1'b1;
+  assign offset = vertex_first_i ? desc_head.offset : offset_q + 1'b1;
+  assign index = vertex_first_i ? '0 : index_q + 1'b1;
 
   always_ff @(posedge clk_i) begin
     if (vertex_valid_i) begin
