@@ -104,7 +104,6 @@ module gna_simd_final
   logic     [  LaneGroups-1:0][    Stages-1:0] lane_enable;
   logic     [LanesPerCore-1:0][           7:0] feature;
   logic     [LanesPerCore-1:0][  AccWidth-1:0] bias;
-  logic     [  LaneGroups-1:0][RecipWidth-1:0] recip_q;
   logic     [  LaneGroups-1:0][ScaleWidth-1:0] scale_q;
 
   logic     [             3:0]                 bias_block_q;
@@ -223,16 +222,6 @@ module gna_simd_final
   end
   assign bias = bias_en_i ? bias_data_i : '0;
 
-  // Copy the reciprocal per lane group, loaded with the accumulator of its multiply. A single
-  // copy drives the operand logic of all 64 lanes, which takes too long ahead of the multiply.
-  for (genvar group = 0; group < LaneGroups; group++) begin : g_recip
-    always_ff @(posedge clk_i) begin
-      if (lane_enable[group][0]) begin
-        recip_q[group] <= recip;
-      end
-    end
-  end
-
   // Copy the scale per lane group, loaded with the operand of its multiply. The copies load
   // with different groups, so they stay apart and each drives the multipliers of one group.
   for (genvar group = 0; group < LaneGroups; group++) begin : g_scale
@@ -250,7 +239,7 @@ module gna_simd_final
         .acc_i     (picked.data[lane]),
         .contrib_i (control.contrib),
         .zero_fix_i(control.zero_fix),
-        .recip_i   (recip_q[lane/GroupLanes]),
+        .recip_i   (recip),
         .scale_i   (scale_q[lane/GroupLanes]),
         .shift_i   (agg_shift_i),
         .bias_i    (bias[lane]),

@@ -39,8 +39,10 @@ module gna_simd_requant
   typedef logic signed [HighSumWidth-1:0] high_sum_t;
   typedef logic signed [ProductWidth-1:0] product_t;
 
+  logic                           drop;
   logic signed [    AccWidth-1:0] fixed;
   logic signed [    AccWidth-1:0] acc_q;
+  logic        [  RecipWidth-1:0] recip_q;
   low_part_t                      mean_part_q       [2];
   high_part_t                     mean_part_high_q  [2];
   low_sum_t                       mean_low_q;
@@ -64,36 +66,33 @@ module gna_simd_requant
   logic signed [             7:0] saturated;
 
   // Apply the max zero fix-up and register the accumulator
-  always_comb begin
-    if (!contrib_i) begin
-      fixed = '0;
-    end else if (zero_fix_i && acc_i < 0) begin
-      fixed = '0;
-    end else begin
-      fixed = acc_i;
-    end
-  end
+  assign drop  = !contrib_i || (zero_fix_i && acc_i < 0);
+  assign fixed = drop ? '0 : acc_i;
 
+  // Keep a copy of the reciprocal in each lane, cleared with the accumulator. The copies
+  // differ between lanes, so synthesis keeps them apart and no copy drives the multipliers
+  // of a whole lane group.
   always_ff @(posedge clk_i) begin
     if (enable_i[0]) begin
-      acc_q <= fixed;
+      acc_q   <= fixed;
+      recip_q <= drop ? '0 : recip_i;
     end
   end
 
   // Multiply by the reciprocal as four 16 x 8 partial products
   always_ff @(posedge clk_i) begin
     if (enable_i[1]) begin
-      mean_part_q[0] <= low_part_t'(acc_q[Half-1:0]) * low_part_t'(recip_i[7:0]);
-      mean_part_q[1] <= low_part_t'(acc_q[Half-1:0]) * low_part_t'(recip_i[RecipWidth-1:8]);
+      mean_part_q[0] <= low_part_t'(acc_q[Half-1:0]) * low_part_t'(recip_q[7:0]);
+      mean_part_q[1] <= low_part_t'(acc_q[Half-1:0]) * low_part_t'(recip_q[RecipWidth-1:8]);
       mean_part_high_q[0] <= high_part_t'($signed(
           acc_q[AccWidth-1:Half]
       )) * high_part_t'($signed(
-          {1'b0, recip_i[7:0]}
+          {1'b0, recip_q[7:0]}
       ));
       mean_part_high_q[1] <= high_part_t'($signed(
           acc_q[AccWidth-1:Half]
       )) * high_part_t'($signed(
-          {1'b0, recip_i[RecipWidth-1:8]}
+          {1'b0, recip_q[RecipWidth-1:8]}
       ));
     end
   end
