@@ -36,7 +36,8 @@ utilization_gna_simd_core = 45
 utilization_gna_simd_merge = 45
 utilization_gna_simd_bias = 45
 utilization_gna_simd_requant = 40
-utilization_gna_comb_out = 45
+# At 45 the layout of the halved row step missed hold at BC by 0.9 ps
+utilization_gna_comb_out = 40
 utilization_gna_comb_wbuf = 50
 utilization_gna_comb_param = 45
 utilization_gna_comb_lane = 40
@@ -125,8 +126,8 @@ clock_latency_gna_simd_merge = 120
 clock_latency_gna_simd_requant = 45
 # Clock-tree stage at 0, 89.1 ps
 clock_latency_gna_simd_bias = 89
-# Clock-tree stage at 0, 224.4 ps
-clock_latency_gna_simd_final = 224
+# Layout at 224, 181.8 ps
+clock_latency_gna_simd_final = 181
 
 # Stop a unit without a figure rather than lay it out at 0
 ifeq ($(strip $(clock_latency_$(PNR_UNIT))),)
