@@ -10,11 +10,12 @@ timeout 1800
 bmc: abc bmc3
 
 [script]
-read_slang --top gna_subgraph_table_formal gna_subgraph_pkg.sv gna_sg_key_if.sv gna_sg_local_if.sv gna_sg_vlist_if.sv gna_ram_pkg.sv gna_ram_1rw.sv gna_ram_1r1w.sv gna_subgraph_stash.sv gna_subgraph_table.sv gna_subgraph_table_formal.sv
+read_slang --top gna_subgraph_table_formal gna_pkg.sv gna_subgraph_pkg.sv gna_sg_key_if.sv gna_sg_local_if.sv gna_sg_vlist_if.sv gna_ram_pkg.sv gna_ram_1rw.sv gna_ram_1r1w.sv gna_subgraph_stash.sv gna_subgraph_table.sv gna_subgraph_table_formal.sv
 prep -top gna_subgraph_table_formal
 memory_map
 
 [files]
+../../rtl/pkg/gna_pkg.sv
 ../../rtl/subgraph/gna_subgraph_pkg.sv
 ../../rtl/if/gna_sg_key_if.sv
 ../../rtl/if/gna_sg_local_if.sv

@@ -1,7 +1,8 @@
 `verilator_config
 
-// The shared package defines every width and code of the subgraph engine; the table uses few of them
+// The shared packages define every width and code of both engines; the table uses few of them
 lint_off -rule UNUSEDPARAM -file "*rtl/subgraph/gna_subgraph_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/gna_pkg.sv"
 
 // The table is linted as the top, so its interface ports have no other end: the
 // key and read-request signals are driven and the result signals read outside it

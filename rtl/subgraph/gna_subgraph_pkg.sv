@@ -20,6 +20,37 @@ package gna_subgraph_pkg;
   typedef logic [VertexCountWidth-1:0] vertex_count_t;
   typedef logic [HopWidth-1:0] hop_t;
 
+  // Batch configuration from the descriptor, held while the batch runs
+  localparam int unsigned SeedCountWidth = 13;
+  localparam int unsigned GraphCountWidth = 25;
+  localparam int unsigned FanoutWidth = 6;
+  localparam int unsigned EdgeCountWidth = 20;
+
+  typedef struct packed {
+    logic [31:0]                sample_seed;
+    logic [FanoutWidth-1:0]     fanout;
+    logic [EdgeCountWidth-1:0]  edge_capacity;
+    gna_pkg::addr_t             row_ptr_addr;
+    gna_pkg::addr_t             col_idx_addr;
+    gna_pkg::addr_t             edge_weight_addr;
+  } hop_config_t;
+
+  typedef struct packed {
+    hop_t                        hops;
+    logic                        edge_weight_en;
+    logic [SeedCountWidth-1:0]   seed_count;
+    vertex_count_t               vertex_capacity;
+    logic [GraphCountWidth-1:0]  vertex_count;
+    gna_pkg::addr_t              seed_list_addr;
+    gna_pkg::addr_t              row_ptr_addr;
+    gna_pkg::addr_t              col_idx_addr;
+    gna_pkg::addr_t              edge_weight_addr;
+    gna_pkg::addr_t              seed_map_addr;
+    gna_pkg::addr_t              vertex_list_addr;
+    // Hop h (1 to 3) in entry h - 1
+    hop_config_t [MaxHops-1:0]   hop;
+  } batch_config_t;
+
   // Table geometry
   localparam int unsigned SubTables = 2;
   localparam int unsigned Buckets = 1024;

@@ -1,3 +1,4 @@
+rtl/pkg/gna_pkg.sv
 rtl/subgraph/gna_subgraph_pkg.sv
 rtl/if/gna_sg_key_if.sv
 rtl/if/gna_sg_local_if.sv
