@@ -3,8 +3,13 @@ rtl/subgraph/gna_subgraph_pkg.sv
 rtl/if/gna_sg_key_if.sv
 rtl/if/gna_sg_local_if.sv
 rtl/if/gna_sg_vlist_if.sv
+rtl/if/gna_wr_if.sv
 rtl/lib/gna_ram_pkg.sv
 rtl/lib/gna_ram_1rw.sv
 rtl/lib/gna_ram_1r1w.sv
+rtl/lib/gna_fifo_ram.sv
+rtl/lib/gna_fifo.sv
 rtl/subgraph/gna_subgraph_stash.sv
 rtl/subgraph/gna_subgraph_table.sv
+rtl/subgraph/gna_subgraph_write_pack.sv
+rtl/subgraph/gna_subgraph_write.sv
