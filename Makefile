@@ -13,7 +13,7 @@ CHECK_F := rtl/gna_checkers.f
 TB_F := dv/tb/tb.f
 SUBGRAPH_F := rtl/subgraph/subgraph.f
 SUBGRAPH_CHECK_F := rtl/subgraph/subgraph_checkers.f
-SUBGRAPH_UNITS := gna_subgraph_table
+SUBGRAPH_UNITS := gna_subgraph_table gna_subgraph_write
 
 .PHONY: ci lint elab elab-gates test test-all unit formal synth pnr gl clean
 

@@ -460,7 +460,7 @@ module gna_subgraph_write
         if (write_grant[s]) begin
           slot_last_q[s*SlotBeats+32'(write_ptr_q[s][SlotWidth-1:0])] <= beat_last[s];
         end else if (mark_last[s]) begin
-          slot_last_q[s*SlotBeats+32'(write_ptr_q[s][SlotWidth-1:0]-1'b1)] <= 1'b1;
+          slot_last_q[s*SlotBeats+32'(SlotWidth'(write_ptr_q[s][SlotWidth-1:0]-1'b1))] <= 1'b1;
         end
       end
     end
@@ -483,7 +483,7 @@ module gna_subgraph_write
       burst_beats[s] = limit;
       for (int k = SlotBeats - 1; k >= 0; k--) begin
         if ((k < 32'(available)) && (k < 32'(limit))
-            && slot_last_q[s*SlotBeats+32'(form_ptr_q[s][SlotWidth-1:0]+SlotWidth'(k))]) begin
+            && slot_last_q[s*SlotBeats+32'(SlotWidth'(form_ptr_q[s][SlotWidth-1:0]+SlotWidth'(k)))]) begin
           burst_ready[s] = 1'b1;
           burst_beats[s] = 3'(k + 1);
         end
