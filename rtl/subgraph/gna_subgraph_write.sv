@@ -151,6 +151,9 @@ module gna_subgraph_write
   // Burst forming
   logic           [                Streams-1:0]                      burst_ready;
   logic           [                Streams-1:0][                2:0] burst_beats;
+  logic           [                Streams-1:0]                      burst_ready_q;
+  logic           [                Streams-1:0][                2:0] burst_beats_q;
+  beat_addr_t     [                Streams-1:0]                      head_addr_q;
   logic           [                Streams-1:0]                      form_grant;
   stream_t                                                           form_stream;
   stream_t                                                           form_rr_q;
@@ -428,12 +431,12 @@ module gna_subgraph_write
     end else begin
       for (int unsigned s = 0; s < Streams; s++) begin
         if (halt || halted_q) begin
-          write_ptr_q[s] <= form_ptr_q[s] + ((form_grant[s] && form) ? ring_ptr_t'(burst_beats[s]) : '0);
+          write_ptr_q[s] <= form_ptr_q[s] + ((form_grant[s] && form) ? ring_ptr_t'(burst_beats_q[s]) : '0);
         end else if (write_grant[s]) begin
           write_ptr_q[s] <= write_ptr_q[s] + 1'b1;
         end
         if (form_grant[s] && form) begin
-          form_ptr_q[s] <= form_ptr_q[s] + ring_ptr_t'(burst_beats[s]);
+          form_ptr_q[s] <= form_ptr_q[s] + ring_ptr_t'(burst_beats_q[s]);
         end
         if (buffer_re && (burst_head.stream == stream_t'(s))) begin
           read_ptr_q[s] <= read_ptr_q[s] + 1'b1;
@@ -466,7 +469,9 @@ module gna_subgraph_write
     end
   end
 
-  // Size the burst that each stream could request now
+  // Size the burst that each stream could request, a cycle ahead. A stream's
+  // figures are stale only in the cycle after its burst is formed, while the
+  // request is still presented and no burst is formed.
   for (genvar s = 0; s < Streams; s++) begin : g_form
     ring_ptr_t                     available;
     logic      [  PageBeatWidth:0] to_page;
@@ -494,6 +499,22 @@ module gna_subgraph_write
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || batch_start_i) begin
+      burst_ready_q <= '0;
+      burst_beats_q <= '0;
+    end else begin
+      burst_ready_q <= burst_ready;
+      burst_beats_q <= burst_beats;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned s = 0; s < Streams; s++) begin
+      head_addr_q[s] <= slot_addr_q[s*SlotBeats+32'(form_ptr_q[s][SlotWidth-1:0])];
+    end
+  end
+
   // Pick one stream's burst, round robin, so that every stream is served
   always_comb begin
     form_grant  = '0;
@@ -501,7 +522,7 @@ module gna_subgraph_write
     for (int unsigned k = 0; k < Streams; k++) begin
       stream_t s;
       s = stream_t'((32'(form_rr_q) + k) % Streams);
-      if (burst_ready[s] && (form_grant == '0)) begin
+      if (burst_ready_q[s] && (form_grant == '0)) begin
         form_grant[s] = 1'b1;
         form_stream   = s;
       end
@@ -529,14 +550,11 @@ module gna_subgraph_write
 
   always_ff @(posedge clk_i) begin
     if (form) begin
-      req_addr_q <= {
-        slot_addr_q[32'(form_stream)*SlotBeats+32'(form_ptr_q[form_stream][SlotWidth-1:0])],
-        BeatOffsetWidth'(0)
-      };
-      req_beats_m1_q <= ReqBeatsWidth'(burst_beats[form_stream] - 1'b1);
+      req_addr_q <= {head_addr_q[form_stream], BeatOffsetWidth'(0)};
+      req_beats_m1_q <= ReqBeatsWidth'(burst_beats_q[form_stream] - 1'b1);
       req_burst_q.stream <= form_stream;
       req_burst_q.slot <= form_ptr_q[form_stream][SlotWidth-1:0];
-      req_burst_q.beats <= burst_beats[form_stream];
+      req_burst_q.beats <= burst_beats_q[form_stream];
     end
   end
 
