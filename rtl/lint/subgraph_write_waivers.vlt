@@ -12,3 +12,4 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/subgraph/gna_subgraph_write.sv" -match "
 
 // Only the RAM's bound checker reads SameWordRead
 lint_off -rule UNUSEDPARAM -file "*rtl/lib/gna_ram_1r1w.sv" -match "*'SameWordRead'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/subgraph/gna_subgraph_write_checker.sv" -match "*'config_i'*"

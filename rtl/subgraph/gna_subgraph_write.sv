@@ -106,7 +106,7 @@ module gna_subgraph_write
   logic                                                              new_hop;
   logic           [         EdgeCountWidth-1:0]                      position;
   logic           [         EdgeCountWidth-1:0]                      edges_after;
-  logic           [         EdgeCountWidth-1:0]                      capacity;
+  logic           [         EdgeCountWidth-1:0]                      capacity_q;
   logic                                                              is_edge;
   logic                                                              over;
   logic                                                              edge_ok;
@@ -232,15 +232,15 @@ module gna_subgraph_write
       in_row_last_q <= result.row_last;
       in_hop_q      <= result.hop;
       in_weight_q   <= result.weight;
+      capacity_q    <= (result.hop == '0) ? '0 : config_i.hop[result.hop-1'b1].edge_capacity;
     end
   end
 
   // Place the result among the edges of its hop
   assign new_hop = (in_hop_q != hop_q);
   assign position = new_hop ? '0 : position_q;
-  assign capacity = (in_hop_q == '0) ? '0 : config_i.hop[in_hop_q-1'b1].edge_capacity;
   assign is_edge = in_valid_q && !halted_q && in_has_key_q && (in_hop_q != '0);
-  assign over = is_edge && (position >= capacity);
+  assign over = is_edge && (position >= capacity_q);
   assign edge_ok = is_edge && !over && (in_status_q == LookupOk);
   assign edges_after = (new_hop ? '0 : edges_q) + EdgeCountWidth'(edge_ok);
   assign take = in_valid_q && !halted_q && !over;
