@@ -104,6 +104,7 @@ module gna_subgraph_write
   logic           [         EdgeCountWidth-1:0]                      edges_q;
   logic           [                MaxHops-1:0][ EdgeCountWidth-1:0] hop_edges_q;
   logic                                                              new_hop;
+  logic                                                              in_new_hop_q;
   logic           [         EdgeCountWidth-1:0]                      position;
   logic           [         EdgeCountWidth-1:0]                      edges_after;
   logic           [         EdgeCountWidth-1:0]                      capacity_q;
@@ -232,12 +233,19 @@ module gna_subgraph_write
       in_row_last_q <= result.row_last;
       in_hop_q      <= result.hop;
       in_weight_q   <= result.weight;
-      capacity_q    <= (result.hop == '0) ? '0 : config_i.hop[result.hop-1'b1].edge_capacity;
+      capacity_q    <= '0;
+      for (int unsigned h = 1; h <= MaxHops; h++) begin
+        if (32'(result.hop) == h) begin
+          capacity_q <= config_i.hop[h-1].edge_capacity;
+        end
+      end
+      // Compare with the hop that the previous result leaves, a stage early
+      in_new_hop_q <= (result.hop != (batch_start_i ? '0 : (take ? in_hop_q : hop_q)));
     end
   end
 
   // Place the result among the edges of its hop
-  assign new_hop = (in_hop_q != hop_q);
+  assign new_hop = in_new_hop_q;
   assign position = new_hop ? '0 : position_q;
   assign is_edge = in_valid_q && !halted_q && in_has_key_q && (in_hop_q != '0);
   assign over = is_edge && (position >= capacity_q);
@@ -263,7 +271,11 @@ module gna_subgraph_write
         position_q <= position + EdgeCountWidth'(is_edge);
         edges_q    <= edges_after;
         if (edge_ok) begin
-          hop_edges_q[in_hop_q-1'b1] <= hop_edges_q[in_hop_q-1'b1] + 1'b1;
+          for (int unsigned h = 1; h <= MaxHops; h++) begin
+            if (32'(in_hop_q) == h) begin
+              hop_edges_q[h-1] <= hop_edges_q[h-1] + 1'b1;
+            end
+          end
         end
       end
     end
@@ -402,10 +414,11 @@ module gna_subgraph_write
   end
 
   always_ff @(posedge clk_i) begin
-    if (write_grant != '0) begin
-      buffer_waddr_q <= BufferAddrWidth'(32'(write_stream) * SlotBeats
-          + 32'(write_ptr_q[write_stream][SlotWidth-1:0]));
-      buffer_wdata_q <= beat_data[write_stream];
+    for (int unsigned s = 0; s < Streams; s++) begin
+      if (write_grant[s]) begin
+        buffer_waddr_q <= BufferAddrWidth'(s * SlotBeats + 32'(write_ptr_q[s][SlotWidth-1:0]));
+        buffer_wdata_q <= beat_data[s];
+      end
     end
   end
 
@@ -549,12 +562,14 @@ module gna_subgraph_write
   end
 
   always_ff @(posedge clk_i) begin
-    if (form) begin
-      req_addr_q <= {head_addr_q[form_stream], BeatOffsetWidth'(0)};
-      req_beats_m1_q <= ReqBeatsWidth'(burst_beats_q[form_stream] - 1'b1);
-      req_burst_q.stream <= form_stream;
-      req_burst_q.slot <= form_ptr_q[form_stream][SlotWidth-1:0];
-      req_burst_q.beats <= burst_beats_q[form_stream];
+    for (int unsigned s = 0; s < Streams; s++) begin
+      if (form && form_grant[s]) begin
+        req_addr_q <= {head_addr_q[s], BeatOffsetWidth'(0)};
+        req_beats_m1_q <= ReqBeatsWidth'(burst_beats_q[s] - 1'b1);
+        req_burst_q.stream <= stream_t'(s);
+        req_burst_q.slot <= form_ptr_q[s][SlotWidth-1:0];
+        req_burst_q.beats <= burst_beats_q[s];
+      end
     end
   end
 
