@@ -36,9 +36,10 @@ slang_gna_gl := --top gna_tb \
   $(addprefix --top ,$(basename $(notdir $(wildcard dv/gl/fakeram7_*.sv dv/gl/fakeregfile_*.sv)))) \
   -f $(RTL_F) -f dv/gl/gl.f
 
-# Verilator and slang on the shipped design and on the subgraph table, checkers
-# included, then slang on every testbench build. The table is linted as a top
-# of its own, with interface ports that slang accepts only when told.
+# Verilator and slang on the shipped design and on the subgraph table and write
+# unit, checkers included, then slang on every testbench build. The table and
+# the write unit are linted as tops of their own, with interface ports that
+# slang accepts only when told.
 lint:
 	@echo "lint: verilator -Wall"
 	verilator --lint-only -Wall -Wno-fatal --top-module gna_top rtl/lint/waivers.vlt -f $(RTL_F) -f $(CHECK_F) 2>&1 | tee $(BUILD)/lint-verilator.log; \
@@ -51,6 +52,13 @@ lint:
 	  ! grep -q '^%\(Warning\|Error\)' $(BUILD)/lint-verilator-subgraph.log
 	@echo "lint: slang on gna_subgraph_table"
 	slang --allow-toplevel-iface-ports --top gna_subgraph_table -f $(SUBGRAPH_F) -f $(SUBGRAPH_CHECK_F)
+	@echo "lint: verilator -Wall on gna_subgraph_write"
+	verilator --lint-only -Wall -Wno-fatal --top-module gna_subgraph_write rtl/lint/subgraph_table_waivers.vlt \
+	  rtl/lint/subgraph_write_waivers.vlt -f $(SUBGRAPH_F) -f $(SUBGRAPH_CHECK_F) 2>&1 \
+	  | tee $(BUILD)/lint-verilator-subgraph-write.log; \
+	  ! grep -q '^%\(Warning\|Error\)' $(BUILD)/lint-verilator-subgraph-write.log
+	@echo "lint: slang on gna_subgraph_write"
+	slang --allow-toplevel-iface-ports --top gna_subgraph_write -f $(SUBGRAPH_F) -f $(SUBGRAPH_CHECK_F)
 	@status=0; \
 	$(foreach bench,$(SLANG_BENCHES),echo "lint: slang on $(bench)"; \
 	  slang $(slang_$(bench)) || { echo "lint: slang failed on $(bench)"; status=1; }; ) \
@@ -61,12 +69,16 @@ $(BUILD):
 
 lint elab test unit formal: | $(BUILD)
 
-# Synthesis read of the whole design, then of the subgraph table alone
+# Synthesis read of the whole design, then of the subgraph table and the write
+# unit alone
 elab:
 	@echo "elab: synthesis lint of gna_top"
 	$(ELAB_CMD) > $(BUILD)/elab.log 2>&1; status=$$?; cat $(BUILD)/elab.log; exit $$status
 	@echo "elab: synthesis lint of gna_subgraph_table"
 	$(ELAB_SUBGRAPH_CMD) > $(BUILD)/elab-subgraph.log 2>&1; status=$$?; cat $(BUILD)/elab-subgraph.log; exit $$status
+	@echo "elab: synthesis lint of gna_subgraph_write"
+	$(ELAB_SUBGRAPH_WRITE_CMD) > $(BUILD)/elab-subgraph-write.log 2>&1; status=$$?; \
+	  cat $(BUILD)/elab-subgraph-write.log; exit $$status
 
 # Trace each register that the synthesis lint finds clocking a block to the
 # clock-gate enables that it reaches
