@@ -21,12 +21,13 @@ ci: lint elab-gates formal coverage mutants test
 
 # Testbench builds that slang reads besides the shipped design: the top-level
 # testbench and the unit testbenches as the simulator builds them
-SLANG_BENCHES := gna_tb gna_mem_tb gna_fifo_tb gna_simd_core_tb gna_subgraph_table_tb gna_gl
+SLANG_BENCHES := gna_tb gna_mem_tb gna_fifo_tb gna_simd_core_tb gna_subgraph_table_tb gna_subgraph_write_tb gna_gl
 slang_gna_tb := --top gna_tb -f $(RTL_F) -f $(CHECK_F) -f $(TB_F)
 slang_gna_mem_tb := --top gna_mem_tb -f dv/unit/mem/mem.f
 slang_gna_fifo_tb := --top gna_fifo_tb -f dv/unit/fifo/fifo.f
 slang_gna_simd_core_tb := --top gna_simd_core_tb -f dv/unit/simd/simd.f
 slang_gna_subgraph_table_tb := --top gna_subgraph_table_tb -f dv/unit/subgraph_table/subgraph_table.f
+slang_gna_subgraph_write_tb := --top gna_subgraph_write_tb -f dv/unit/subgraph_write/subgraph_write.f
 
 # Read the gate-level bench with the RTL top in place of the netlist, which
 # only synthesis makes and which needs the platform's cell models that slang
@@ -100,8 +101,8 @@ mutants: | $(BUILD)
 	SIM_CMD_FILELIST="$(SIM_CMD_FILELIST)" $(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants
 
 # Unit testbenches of the memory interface, the FIFO, the SIMD core and the
-# subgraph table, the core and the table both from reset alone and from a
-# random start state
+# subgraph table and write unit, the core and the subgraph units both from
+# reset alone and from a random start state
 UNIT_SEEDS ?= 1 2 3
 
 unit:
@@ -130,6 +131,17 @@ unit:
 	    grep -E '^(PASS|FAIL|ERROR)' $$log; \
 	    if [ $$result -ne 0 ] || ! grep -q '^PASS gna_subgraph_table_tb' $$log; then \
 	      echo "unit: gna_subgraph_table_tb seed $$seed from $$start failed"; status=1; fi; \
+	  done; \
+	done; \
+	for seed in $(UNIT_SEEDS); do \
+	  for start in reset random; do \
+	    log=$(BUILD)/unit-subgraph-write-$$start-$$seed.log; \
+	    state=; if [ $$start = random ]; then state="$(call sim_random_state,$$seed,gna_subgraph_write)"; fi; \
+	    echo "unit: gna_subgraph_write_tb seed $$seed from $$start, log in $$log"; \
+	    $(call sim_run,dv/unit/subgraph_write/subgraph_write.f,gna_subgraph_write_tb,$$seed) $$state > $$log 2>&1; result=$$?; \
+	    grep -E '^(PASS|FAIL|ERROR)' $$log; \
+	    if [ $$result -ne 0 ] || ! grep -q '^PASS gna_subgraph_write_tb' $$log; then \
+	      echo "unit: gna_subgraph_write_tb seed $$seed from $$start failed"; status=1; fi; \
 	  done; \
 	done; \
 	exit $$status
