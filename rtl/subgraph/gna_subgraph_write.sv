@@ -81,114 +81,113 @@ module gna_subgraph_write
   } out_beat_t;
 
   // Batch control
-  logic                                                              active_q;
-  logic                                                              halted_q;
-  logic                                                              halt;
-  logic                                                              finish_q;
-  logic                                                              finish_seen_q;
+  logic                                                           active_q;
+  logic                                                           halted_q;
+  logic                                                           halt;
+  logic                                                           finish_q;
+  logic                                                           finish_seen_q;
 
   // Input stage
-  logic                                                              in_valid_q;
-  logic                                                              in_has_key_q;
-  global_id_t                                                        in_key_q;
-  local_id_t                                                         in_local_id_q;
-  logic                                                              in_fresh_q;
-  lookup_status_e                                                    in_status_q;
-  logic                                                              in_row_last_q;
-  hop_t                                                              in_hop_q;
-  logic           [                        7:0]                      in_weight_q;
+  logic                                                           in_valid_q;
+  logic                                                           in_has_key_q;
+  global_id_t                                                     in_key_q;
+  local_id_t                                                      in_local_id_q;
+  logic                                                           in_fresh_q;
+  logic                                                           in_row_last_q;
+  hop_t                                                           in_hop_q;
+  logic        [                        7:0]                      in_weight_q;
 
   // Hop state
-  hop_t                                                              hop_q;
-  logic           [         EdgeCountWidth-1:0]                      position_q;
-  logic           [         EdgeCountWidth-1:0]                      edges_q;
-  logic           [                MaxHops-1:0][ EdgeCountWidth-1:0] hop_edges_q;
-  logic                                                              new_hop;
-  logic                                                              in_new_hop_q;
-  logic           [         EdgeCountWidth-1:0]                      position;
-  logic           [         EdgeCountWidth-1:0]                      edges_after;
-  logic           [         EdgeCountWidth-1:0]                      capacity_q;
-  logic                                                              is_edge;
-  logic                                                              over;
-  logic                                                              edge_ok;
-  logic                                                              take;
+  hop_t                                                           hop_q;
+  logic        [         EdgeCountWidth-1:0]                      position_q;
+  logic        [         EdgeCountWidth-1:0]                      edges_q;
+  logic        [                MaxHops-1:0][ EdgeCountWidth-1:0] hop_edges_q;
+  logic                                                           new_hop;
+  logic                                                           in_new_hop_q;
+  logic        [         EdgeCountWidth-1:0]                      position;
+  logic        [         EdgeCountWidth-1:0]                      edges_after;
+  logic        [         EdgeCountWidth-1:0]                      capacity_q;
+  logic                                                           is_edge;
+  logic                                                           over;
+  logic                                                           edge_ok;
+  logic                                                           take;
 
   // Stream entries
-  logic           [                Streams-1:0]                      push;
-  logic           [                Streams-1:0]                      close;
-  logic           [                Streams-1:0]                      open;
-  logic           [                Streams-1:0]                      has_value;
-  logic           [                Streams-1:0][               31:0] value;
-  logic           [                Streams-1:0][QueueCountWidth-1:0] queue_count;
-  addr_t          [                Streams-1:0][          MaxHops:0] base;
-  logic           [                Streams-1:0]                      beat_valid;
-  beat_t          [                Streams-1:0]                      beat_data;
-  beat_addr_t     [                Streams-1:0]                      beat_addr;
-  beat_count_t    [                Streams-1:0]                      beat_bytes;
-  logic           [                Streams-1:0]                      beat_last;
-  logic           [                Streams-1:0]                      mark_last;
-  logic           [                Streams-1:0]                      pack_empty;
-  logic           [                Streams-1:0]                      room;
-  logic           [                Streams-1:0]                      write_request;
-  logic           [                Streams-1:0]                      write_grant;
-  stream_t                                                           write_stream;
-  stream_t                                                           write_rr_q;
-  logic                                                              hold_q;
+  logic        [                Streams-1:0]                      push;
+  logic        [                Streams-1:0]                      close;
+  logic        [                Streams-1:0]                      open;
+  logic        [                Streams-1:0]                      has_value;
+  logic        [                Streams-1:0][               31:0] value;
+  logic        [                Streams-1:0][QueueCountWidth-1:0] queue_count;
+  addr_t       [                Streams-1:0][          MaxHops:0] base;
+  logic        [                Streams-1:0]                      beat_valid;
+  beat_t       [                Streams-1:0]                      beat_data;
+  beat_addr_t  [                Streams-1:0]                      beat_addr;
+  beat_count_t [                Streams-1:0]                      beat_bytes;
+  logic        [                Streams-1:0]                      beat_last;
+  logic        [                Streams-1:0]                      mark_last;
+  logic        [                Streams-1:0]                      pack_empty;
+  logic        [                Streams-1:0]                      room;
+  logic        [                Streams-1:0]                      write_request;
+  logic        [                Streams-1:0]                      write_grant;
+  stream_t                                                        write_stream;
+  stream_t                                                        write_rr_q;
+  logic                                                           hold_q;
 
   // Beat buffer
-  logic                                                              buffer_we_q;
-  logic           [        BufferAddrWidth-1:0]                      buffer_waddr_q;
-  beat_t                                                             buffer_wdata_q;
-  logic                                                              buffer_re;
-  logic           [        BufferAddrWidth-1:0]                      buffer_raddr;
-  beat_t                                                             buffer_rdata;
-  ring_ptr_t      [                Streams-1:0]                      write_ptr_q;
-  ring_ptr_t      [                Streams-1:0]                      form_ptr_q;
-  ring_ptr_t      [                Streams-1:0]                      read_ptr_q;
-  beat_addr_t     [            BufferDepth-1:0]                      slot_addr_q;
-  beat_count_t    [            BufferDepth-1:0]                      slot_bytes_q;
-  logic           [            BufferDepth-1:0]                      slot_last_q;
+  logic                                                           buffer_we_q;
+  logic        [        BufferAddrWidth-1:0]                      buffer_waddr_q;
+  beat_t                                                          buffer_wdata_q;
+  logic                                                           buffer_re;
+  logic        [        BufferAddrWidth-1:0]                      buffer_raddr;
+  beat_t                                                          buffer_rdata;
+  ring_ptr_t   [                Streams-1:0]                      write_ptr_q;
+  ring_ptr_t   [                Streams-1:0]                      form_ptr_q;
+  ring_ptr_t   [                Streams-1:0]                      read_ptr_q;
+  beat_addr_t  [            BufferDepth-1:0]                      slot_addr_q;
+  beat_count_t [            BufferDepth-1:0]                      slot_bytes_q;
+  logic        [            BufferDepth-1:0]                      slot_last_q;
 
   // Burst forming
-  logic           [                Streams-1:0]                      burst_ready;
-  logic           [                Streams-1:0][                2:0] burst_beats;
-  logic           [                Streams-1:0]                      burst_ready_q;
-  logic           [                Streams-1:0][                2:0] burst_beats_q;
-  beat_addr_t     [                Streams-1:0]                      head_addr_q;
-  logic           [                Streams-1:0]                      form_grant;
-  stream_t                                                           form_stream;
-  stream_t                                                           form_rr_q;
-  logic                                                              form;
-  logic                                                              req_valid_q;
-  addr_t                                                             req_addr_q;
-  logic           [          ReqBeatsWidth-1:0]                      req_beats_m1_q;
-  burst_t                                                            req_burst_q;
-  logic                                                              req_accept;
+  logic        [                Streams-1:0]                      burst_ready;
+  logic        [                Streams-1:0][                2:0] burst_beats;
+  logic        [                Streams-1:0]                      burst_ready_q;
+  logic        [                Streams-1:0][                2:0] burst_beats_q;
+  beat_addr_t  [                Streams-1:0]                      head_addr_q;
+  logic        [                Streams-1:0]                      form_grant;
+  stream_t                                                        form_stream;
+  stream_t                                                        form_rr_q;
+  logic                                                           form;
+  logic                                                           req_valid_q;
+  addr_t                                                          req_addr_q;
+  logic        [          ReqBeatsWidth-1:0]                      req_beats_m1_q;
+  burst_t                                                         req_burst_q;
+  logic                                                           req_accept;
 
   // Data and responses
-  burst_t                                                            burst_head;
-  logic                                                              burst_empty;
-  logic                                                              burst_pop;
-  logic           [                        2:0]                      burst_beat_q;
-  logic           [   $clog2(BurstDepth+1)-1:0]                      burst_count;
-  logic                                                              read_valid_q;
-  strb_t                                                             read_strb_q;
-  logic                                                              read_last_q;
-  logic           [        BufferAddrWidth-1:0]                      read_slot;
-  out_beat_t                                                         out_push_beat;
-  out_beat_t                                                         out_head;
-  logic                                                              out_empty;
-  logic           [  $clog2(OutputDepth+1)-1:0]                      out_count;
-  logic                                                              out_pop;
-  addr_t                                                             response_head;
-  logic                                                              response_empty;
-  logic                                                              response_full;
-  logic                                                              busy;
-  logic           [                Streams-1:0]                      unused_queue_full;
-  logic                                                              unused_burst_full;
-  logic                                                              unused_out_full;
-  logic           [$clog2(ResponseDepth+1)-1:0]                      unused_response_count;
-  logic                                                              idle_q;
+  burst_t                                                         burst_head;
+  logic                                                           burst_empty;
+  logic                                                           burst_pop;
+  logic        [                        2:0]                      burst_beat_q;
+  logic        [   $clog2(BurstDepth+1)-1:0]                      burst_count;
+  logic                                                           read_valid_q;
+  strb_t                                                          read_strb_q;
+  logic                                                           read_last_q;
+  logic        [        BufferAddrWidth-1:0]                      read_slot;
+  out_beat_t                                                      out_push_beat;
+  out_beat_t                                                      out_head;
+  logic                                                           out_empty;
+  logic        [  $clog2(OutputDepth+1)-1:0]                      out_count;
+  logic                                                           out_pop;
+  addr_t                                                          response_head;
+  logic                                                           response_empty;
+  logic                                                           response_full;
+  logic                                                           busy;
+  logic        [                Streams-1:0]                      unused_queue_full;
+  logic                                                           unused_burst_full;
+  logic                                                           unused_out_full;
+  logic        [$clog2(ResponseDepth+1)-1:0]                      unused_response_count;
+  logic                                                           idle_q;
 
   // Batch state
   assign halt = stop_i || over || (wr.rsp_valid && wr.rsp_err);
@@ -214,12 +213,13 @@ module gna_subgraph_write
     end
   end
 
-  // Register the results
+  // Register the results. Drop a result whose lookup failed here, because it
+  // must leave no entry, edge position or row end in any array.
   always_ff @(posedge clk_i) begin
     if (!rst_ni || batch_start_i) begin
       in_valid_q <= 1'b0;
     end else begin
-      in_valid_q <= result.valid && active_q && !halted_q && !halt;
+      in_valid_q <= result.valid && (result.status == LookupOk) && active_q && !halted_q && !halt;
     end
   end
 
@@ -229,7 +229,6 @@ module gna_subgraph_write
       in_key_q      <= result.key;
       in_local_id_q <= result.local_id;
       in_fresh_q    <= result.fresh;
-      in_status_q   <= result.status;
       in_row_last_q <= result.row_last;
       in_hop_q      <= result.hop;
       in_weight_q   <= result.weight;
@@ -249,7 +248,7 @@ module gna_subgraph_write
   assign position = new_hop ? '0 : position_q;
   assign is_edge = in_valid_q && !halted_q && in_has_key_q && (in_hop_q != '0);
   assign over = is_edge && (position >= capacity_q);
-  assign edge_ok = is_edge && !over && (in_status_q == LookupOk);
+  assign edge_ok = is_edge && !over;
   assign edges_after = (new_hop ? '0 : edges_q) + EdgeCountWidth'(edge_ok);
   assign take = in_valid_q && !halted_q && !over;
 
@@ -294,7 +293,7 @@ module gna_subgraph_write
       close = '1;
     end else if (take) begin
       if (in_hop_q == '0) begin
-        has_value[SeedMap] = (in_status_q == LookupOk);
+        has_value[SeedMap] = 1'b1;
         value[SeedMap] = 32'(in_local_id_q);
       end else begin
         close[SeedMap] = new_hop && (hop_q == '0);
