@@ -40,7 +40,10 @@ module gna_subgraph_write
   // Four beats of each stream make one full burst
   localparam int unsigned SlotBeats = 4;
   localparam int unsigned SlotWidth = $clog2(SlotBeats);
-  localparam int unsigned BufferDepth = Streams * SlotBeats;
+  localparam int unsigned SlotCount = Streams * SlotBeats;
+  // Round the buffer up to a power of two so that no read index can pass its
+  // end. It fits the same macros as the slots alone.
+  localparam int unsigned BufferDepth = 2 ** $clog2(SlotCount);
   localparam int unsigned BufferAddrWidth = $clog2(BufferDepth);
   localparam int unsigned BeatOffsetWidth = $clog2(BeatBytes);
   localparam int unsigned BeatAddrWidth = AddrWidth - BeatOffsetWidth;
@@ -144,9 +147,10 @@ module gna_subgraph_write
   ring_ptr_t   [                Streams-1:0]                      write_ptr_q;
   ring_ptr_t   [                Streams-1:0]                      form_ptr_q;
   ring_ptr_t   [                Streams-1:0]                      read_ptr_q;
-  beat_addr_t  [            BufferDepth-1:0]                      slot_addr_q;
-  beat_count_t [            BufferDepth-1:0]                      slot_bytes_q;
-  logic        [            BufferDepth-1:0]                      slot_last_q;
+  beat_addr_t  [              SlotCount-1:0]                      slot_addr_q;
+  beat_count_t [              SlotCount-1:0]                      slot_bytes_q;
+  beat_count_t [            BufferDepth-1:0]                      slot_bytes;
+  logic        [              SlotCount-1:0]                      slot_last_q;
 
   // Burst forming
   logic        [                Streams-1:0]                      burst_ready;
@@ -467,6 +471,15 @@ module gna_subgraph_write
     end
   end
 
+  // Pad the slot sizes out to the buffer's depth
+  for (genvar i = 0; i < BufferDepth; i++) begin : g_slot_bytes
+    if (i < SlotCount) begin : g_slot
+      assign slot_bytes[i] = slot_bytes_q[i];
+    end else begin : g_spare
+      assign slot_bytes[i] = '0;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       slot_last_q <= '0;
@@ -616,7 +629,7 @@ module gna_subgraph_write
 
   always_ff @(posedge clk_i) begin
     if (buffer_re) begin
-      read_strb_q <= strb_t'((65'(1) << slot_bytes_q[read_slot]) - 1'b1);
+      read_strb_q <= strb_t'((65'(1) << slot_bytes[read_slot]) - 1'b1);
       read_last_q <= burst_pop;
     end
   end
