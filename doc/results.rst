@@ -90,28 +90,32 @@ without the buffers that layout adds to nets of high fan-out.
    Top | Cells | Registers | Cell area (um2) | Macros | Macro area (um2) | Estimate slack (ps) | Worst slack, unrepaired (ps) | Failing endpoints, unrepaired
    gna_cmd | 12,555 | 3,231 | 1,758 | 0 | 0 | 0 | +34 | 0
    gna_mem | 26,810 | 6,789 | 3,710 | 28 | 2,601 | +14 | +33 | 0
-   gna_edge | 56,646 | 15,052 | 8,416 | 68 | 9,460 | +144 | -60 | 3
-   gna_sched | 41,756 | 9,942 | 5,982 | 4 | 1,101 | 0 | +44 | 0
+   gna_edge | 54,709 | 14,499 | 8,120 | 68 | 9,460 | +76 | -57 | 23
+   gna_sched | 18,239 | 4,556 | 2,592 | 16 | 2,090 | +135 | +113 | 0
    gna_gather | 88,344 | 20,756 | 12,735 | 112 | 100,822 | +15 | -1,429 | 51
-   gna_simd | 620,181 | 98,887 | 87,837 | 440 | 40,963 | -22 | -1,148 | 9,179
+   gna_simd | 617,342 | 99,907 | 87,548 | 440 | 40,963 | +16 | -1,844 | 9,636
    gna_abc | 20,704 | 4,785 | 3,160 | 32 | 88,060 | +68 | -143 | 240
-   gna_comb | 680,500 | 138,212 | 99,774 | 155 | 62,316 | +72 | -53 | 16
-   gna_top | 1,536,914 | 297,031 | 222,167 | 839 | 305,323 | +77 | -1,357 | 10,969
+   gna_comb | 680,742 | 138,214 | 99,885 | 155 | 62,316 | +29 | -84 | 84
+   gna_top | 1,516,216 | 292,178 | 219,062 | 851 | 306,312 | +60 | -1,487 | 10,050
 
-The whole top and every unit but gna_simd meet the 2,222 ps clock in the
-estimate. gna_simd alone misses it by 22 ps (1.0%), in the mean multiply of
-the finalization's requantization lanes. That module's own layout meets setup
-at the slow corner by 42.8 ps (see Layout), and the whole-top run meets the
-estimate, so the miss is listed under the README's known issues and the RTL is
-unchanged.
+Every unit and the whole top meet the 2,222 ps clock in the estimate. A group
+of failing endpoints misses on logic alone when its worst slack is below the
+delay of its nets over the slew limit (``setup_groups.txt``), and no unit
+synthesized alone has such a group. The whole top has two, in the units of
+gna_simd: the merge unit's RAM read into its add (41.0 ps) and the scale
+multiply of a requantization lane (4.7 ps). The layouts of gna_simd_merge and
+gna_simd_final meet setup at the slow corner by 123.7 and 79.4 ps, and both
+groups are listed under the README's known issues. Each finalization lane
+keeps its own copy of the mean reciprocal, so the mean multiply, which missed
+by 145 ps on logic alone in release 1.0, now misses only within the delay of
+its nets over the slew limit.
 
 Every unit but the memory interface takes the pass start, stop and pass
 configuration through registered copies near its loads, two cycles after the
 command unit. What still fails unrepaired is the fan-out of nets that layout
 buffers. These are the accumulator RAMs' address and enable nets in gna_simd,
 the window's address and reservation paths in gna_gather, and the write port
-of the bank RAMs in gna_abc. The groups that miss on logic alone are listed
-under the known issues.
+of the bank RAMs in gna_abc.
 
 Layout
 ------
@@ -154,54 +158,73 @@ design. The insertion delay is the least at BC.
    gna_cmd | 12,555 | 22,276 | 0 | 4,007 | 132.7 | 385.1 | 8.4 | 32.7 | 75.0 | 74 | 0 | 0
    gna_mem | 26,810 | 62,010 | 28 | 24,004 | 247.7 | 433.3 | 7.0 | 49.8 | 108.0 | 96 | 0 | 0
    gna_abc | 20,704 | 76,089 | 32 | 157,384 | 235.6 | 442.7 | 6.7 | 61.9 | 199.4 | 196 | 0 | 0
+   gna_sched | 18,239 | 32,335 | 16 | 11,834 | 665.1 | 1,049.8 | 7.3 | 31.2 | 76.6 | 71 | 0 | 0
+   gna_edge | 54,709 | 115,890 | 68 | 43,069 | 194.3 | 860.8 | 6.8 | 45.5 | 145.1 | 120 | 0 | 0
+   gna_gather | 88,344 | 194,445 | 112 | 168,991 | 83.4 | 386.4 | 6.6 | 78.5 | 262.1 | 226 | 0 | 0
    gna_simd_core | 70,006 | 125,899 | 90 | 44,189 | 487.8 | 903.7 | 7.0 | 42.5 | 153.1 | 141 | 0 | 0
    gna_simd_merge | 46,161 | 98,101 | 32 | 32,340 | 123.7 | 372.6 | 6.5 | 43.5 | 142.6 | 120 | 0 | 0
-   gna_simd_final | 270,540 | 394,126 | 0 | 99,504 | 42.8 | 346.9 | 5.4 | 36.9 | 226.0 | 224 | 0 | 0
-   gna_simd_requant | 4,540 | 5,791 | 0 | 1,879 | 66.8 | 353.6 | 8.8 | 24.6 | 45.7 | 45 | 0 | 0
+   gna_simd_final | 276,070 | 398,464 | 0 | 101,027 | 79.4 | 379.3 | 4.7 | 29.4 | 214.8 | 181 | 0 | 0
+   gna_simd_requant | 4,508 | 5,797 | 0 | 1,870 | 64.3 | 353.5 | 9.1 | 13.9 | 45.0 | 45 | 0 | 0
    gna_simd_bias | 6,247 | 25,059 | 48 | 13,893 | 780.9 | 1,041.7 | 6.3 | 75.8 | 99.1 | 89 | 0 | 0
    gna_comb_array | 442,649 | 558,186 | 0 | 158,416 | 28.4 | 419.2 | 4.9 | 41.5 | 252.7 | 209 | 0 | 0
    gna_comb_skew | 83,953 | 137,456 | 24 | 40,179 | 540.9 | 942.6 | 7.6 | 40.2 | 139.7 | 137 | 0 | 0
-   gna_comb_hold | 437 | 954 | 0 | 310 | 1,159.0 | 1,265.0 | 9.1 | 36.4 | 41.0 | 38 | 0 | 0
+   gna_comb_hold | 437 | 960 | 0 | 310 | 1,154.7 | 1,262.2 | 7.8 | 32.0 | 36.4 | 36 | 0 | 0
    gna_comb_deskew | 14,519 | 24,141 | 0 | 5,891 | 541.9 | 582.5 | 8.7 | 28.3 | 80.4 | 75 | 0 | 0
-   gna_comb_param | 6,985 | 22,189 | 64 | 15,784 | 745.4 | 1,051.4 | 8.1 | 28.8 | 96.5 | 89 | 0 | 0
-   gna_comb_out | 25,231 | 59,770 | 33 | 25,318 | 163.9 | 386.9 | 7.3 | 32.9 | 105.9 | 100 | 0 | 0
-   gna_comb_lane | 3,455 | 4,868 | 0 | 1,528 | 409.8 | 1,136.8 | 9.2 | 23.5 | 46.7 | 46 | 0 | 0
-   gna_comb_bypass | 2,919 | 4,955 | 0 | 1,520 | 118.6 | 385.8 | 9.8 | 19.3 | 47.4 | 44 | 0 | 0
+   gna_comb_param | 6,985 | 22,217 | 64 | 15,784 | 832.9 | 1,092.5 | 5.7 | 28.4 | 92.1 | 83 | 0 | 0
+   gna_comb_out | 25,289 | 61,682 | 33 | 28,398 | 152.6 | 385.4 | 9.1 | 36.0 | 110.0 | 100 | 0 | 0
+   gna_comb_wbuf | 5,196 | 35,313 | 34 | 103,615 | 228.6 | 427.1 | 7.0 | 74.4 | 165.6 | 122 | 0 | 0
+   gna_comb_lane | 3,494 | 4,924 | 0 | 1,536 | 527.9 | 1,141.4 | 7.8 | 22.6 | 47.3 | 46 | 0 | 0
+   gna_comb_bypass | 2,933 | 4,988 | 0 | 1,528 | 123.5 | 385.4 | 9.8 | 16.8 | 49.7 | 44 | 0 | 0
    gna_comb_sched | 2,767 | 4,325 | 0 | 1,566 | 127.0 | 379.4 | 10.2 | 19.0 | 45.2 | 44 | 0 | 0
    gna_comb_loader | 2,439 | 3,662 | 0 | 1,324 | 180.4 | 402.0 | 9.8 | 17.6 | 44.8 | 43 | 0 | 0
    gna_comb_fetch | 491 | 794 | 0 | 475 | 278.0 | 455.6 | 10.2 | 19.5 | 34.6 | 31 | 0 | 0
    gna_comb_pe | 425 | 738 | 0 | 443 | 306.8 | 518.8 | 9.1 | 26.8 | 33.2 | 32 | 0 | 0
 
-These 20 layouts pass. gna_simd_final holds the finalization's reciprocal
-table, arbiter and 64 requantization lanes, and gna_comb_array the 1,024
-processing elements. The array's latency comes from its previous layout
-(209.9 ps), whose tree was shorter than that of this one.
+These 24 layouts, every unit and module of ``PNR_UNITS``, pass. gna_simd_final
+holds the finalization's reciprocal table, arbiter and 64 requantization lanes,
+and gna_comb_array the 1,024 processing elements. The array's latency comes
+from its previous layout (209.9 ps), whose tree was shorter than that of this
+one. Where a figure comes from the clock-tree stage, it is a share of that
+stage's delay (0.85 for gna_sched, gna_gather and gna_comb_wbuf, and 0.9 of a
+layout at 140 for gna_edge), because the routed tree came out shorter than the
+stage showed in earlier runs. Each figure is at or below the insertion delay
+that its own layout measures.
 
-Layouts that miss
-~~~~~~~~~~~~~~~~~
+Register-file pins
+~~~~~~~~~~~~~~~~~~
 
-Four layouts miss after two attempts each. Every miss is router DRC violations
-at the pins of the 128x64 register-file macro, where an M5 track crosses an M4
-pin and the router climbs to M5 in the narrow strip at the macro's edge. A
-step after macro placement (``syn/pnr/macro_align.tcl``) moves each macro by
-under half an M5 pitch so that its pins lie between the tracks. It cleared
-gna_comb_out and most of gna_gather, and was not tried on gna_sched and
-gna_edge. The best figures are as follows.
+gna_sched, gna_edge, gna_gather and gna_comb_wbuf missed in earlier layouts
+with router DRC violations at the pins of the 128x64 register-file macro. Two
+settings of ``syn/pnr/config.mk`` cleared them:
+
+* ``align_macros`` moves each macro by under half an M5 pitch after macro
+  placement (``syn/pnr/macro_align.tcl``), so that its M4 pins lie between the
+  M5 tracks. Where a track crossed a pin, the router climbed to M5 in the
+  narrow strip at the macro's edge. Alignment alone took gna_sched from 380
+  violations to 361 and gna_edge from 2,109 to 18, on the design before its
+  record store moved.
+* ``block_pin_strips`` places an M5 blockage over the strip between a
+  regfile's M4 pins and its M4 obstruction before global routing
+  (``syn/pnr/pin_strip_blockage.tcl``). About one pin in four lies in line with
+  a supply bar that starts 24 nm past the pin, and a via dropped in that strip
+  shorted the bar. This cleared the last 3 violations of gna_comb_wbuf and
+  those of gna_gather.
+
+The table gives the runs of this release on the current design. A run counts
+as an attempt when it lays out the final RTL with a stated change of settings.
 
 .. csv-table::
    :header-rows: 1
    :delim: |
 
-   Layout | Attempts | Best result
-   gna_sched | utilization 45 and halo 5, then halo 10 | 380 DRC violations at one register file; a run at a latency above its insertion delay was clean, with setup +615.7 and hold +9.5
-   gna_edge | halo 5, then halo 10 | 2,109 DRC violations; setup +204.8 and hold +10.0 after global routing
-   gna_gather | halo 5, then macros aligned | 11 DRC violations; setup +112.6 and hold +9.9 after global routing
-   gna_comb_wbuf | macros aligned, then also halo 10 | 3 DRC violations, one a short; setup +85.0 and hold +10.0 after global routing
-
-Under the constraints before this release, which timed the ports against the
-ideal clock, gna_gather alone needed about 55,000 hold buffers and gna_abc
-missed hold by 444 ps. gna_abc now passes, and the four misses are routing
-faults at macro pins, not timing.
+   Layout | Attempts | Result
+   gna_sched | macros aligned, latency 71 | passes at the first attempt
+   gna_edge | macros aligned, latency 140; then latency 120 and a hold margin of 25 ps | the first routed clean but missed hold at BC by 6.9 ps at 32x46 regfile data pins, and its latency was above its insertion delay of 134.2 ps; the second passes
+   gna_gather | pin strips blocked, latency 226; then also a hold margin of 20 ps | the first routed clean but missed hold at BC by 2.35 ps at a fakeram7 data pin; the second passes
+   gna_comb_wbuf | pin strips blocked | passes at the first attempt
+   gna_simd_final | latency 224; then 181 | the first missed hold at BC by 18.7 ps with its latency above its insertion delay of 181.8 ps; the second passes
+   gna_comb_out | utilization 45; then 40 | the first missed hold at BC by 0.87 ps; the second passes
+   gna_comb_hold, gna_comb_param | latency 38 and 89; then 36 and 83 | the first missed only on latency; the second passes
 
 Buses between units
 -------------------
@@ -233,11 +256,13 @@ Equivalence and gate level
 ``make eqcheck`` proves each laid-out unit's synthesized and routed netlists
 equal to its RTL, with the RAM macros compared at their pins and registers
 matched freely (``tools/README.rst`` says what a proof claims). Both netlists
-of each of the 20 passing layouts above are proven equivalent, 40 proofs, the
-longest 189 s (the routed gna_comb_array). The synthesized netlists of the
-four units whose layouts miss, gna_sched, gna_edge, gna_gather and
-gna_comb_wbuf, are proven equivalent as well (``make eqcheck`` with
-``EQ_NETLISTS`` naming the synthesized netlist alone).
+of each of the 24 layouts above are proven equivalent, 48 proofs. The 11
+layouts of this release (gna_sched, gna_edge, gna_gather, gna_simd_final,
+gna_simd_requant, gna_comb_hold, gna_comb_param, gna_comb_out, gna_comb_wbuf,
+gna_comb_lane and gna_comb_bypass) were proven on their final netlists, the
+longest in 107 s (the routed gna_gather). The other 13 were proven in release
+1.0, and their RTL has not changed since, the longest in 189 s (the routed
+gna_comb_array).
 
 ``make eqcheck-glue`` proves the top modules of gna_simd, gna_comb and gna_top
 equal to their RTL with their modules as black boxes compared at their pins,
@@ -246,8 +271,9 @@ the wiring between modules are proven. Each module is proven on its own by
 ``make eqcheck``. The glue is proven as synthesized, since it is not laid out.
 All three proofs are equivalent, in about two seconds each, and a clock-gate
 enable swapped or a control copy inverted in a copy of each glue netlist was
-found not equivalent. The whole gna_simd in one proof, which ran out of time
-before, was not run again.
+found not equivalent. On the design of this release the three proofs took 2,
+1 and 1 s. The whole gna_simd in one proof, which ran out of time before, was
+not run again.
 
 ``make gl`` runs ``dims_16`` on the synthesized netlist of the whole top
 (``make synth SYNTH_TOPS=gna_top``) from X, with the platform's cell models

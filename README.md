@@ -9,10 +9,19 @@ drives it through APB4 registers and a descriptor ring in memory, and all memory
 traffic goes through one 512-bit AXI4 manager with 40-bit addresses. The block
 runs on one clock, 450 MHz in ASAP7.
 
-This is release 1.0 of the block. Every feature of the specification is in and
-tested, and no data corruption or hang is known. The measured figures, layouts
-and proofs are summarized below and given in full in
-[doc/results.rst](doc/results.rst).
+This is release 1.1 of the block. Every feature of the specification is in and
+tested, no data corruption or hang is known, and every unit and module is laid
+out at both corners. The measured figures, layouts and proofs are summarized
+below and given in full in [doc/results.rst](doc/results.rst).
+
+The repository also holds the first parts of a companion block for mini-batch
+serving, the subgraph engine gna_subgraph_top, which samples the multi-hop
+neighbourhood of a batch of seed vertices and writes it as one small graph per
+hop. Its specification ([doc/subgraph.rst](doc/subgraph.rst)), register
+header and reference model are in, with two of its units: the
+global-to-local table (with its own testbench and a bounded proof) and the
+write unit (with its own testbench). Its other units and its top are not built
+yet (see the known issues).
 
 ```
  APB ──► gna_cmd ──(pass configuration, start, stop)──► every unit
@@ -65,11 +74,12 @@ and proofs are summarized below and given in full in
 | Folder | Contents |
 | --- | --- |
 | `rtl/` | Design, one folder per unit, file lists `gna.f` (design) and `gna_checkers.f` (bound assertions) |
-| `dv/` | Testbench (`tb/`), reference model (`model/`), generators (`gen/`), test cases (`tests/cases/`), unit testbenches of the memory interface, the FIFO, the SIMD core and the subgraph table (`unit/`), mutant table (`mutants/`) |
-| `formal/` | Proofs of the buffer coordinator, the split slot table, the read ID pool and the array feed |
+| `dv/` | Testbench (`tb/`), reference model (`model/`), generators (`gen/`), test cases (`tests/cases/`), unit testbenches of the memory interface, the FIFO, the SIMD core and the subgraph table and write unit (`unit/`), mutant table (`mutants/`) |
+| `rtl/subgraph/` | Subgraph engine units built so far, file lists `subgraph.f` and `subgraph_checkers.f` |
+| `formal/` | Proofs of the buffer coordinator, the split slot table, the read ID pool, the array feed and the subgraph table |
 | `syn/` | Timing constraints |
-| `doc/` | Specification of ports, registers, descriptor, memory formats and arithmetic ([interface.rst](doc/interface.rst)), design review ([design_review.rst](doc/design_review.rst)), verification plan ([verification.rst](doc/verification.rst)) and measured results ([results.rst](doc/results.rst)) |
-| `sw/` | Software register header ([gna_regs.h](sw/gna_regs.h)) |
+| `doc/` | Specification of ports, registers, descriptor, memory formats and arithmetic ([interface.rst](doc/interface.rst)), design review ([design_review.rst](doc/design_review.rst)), verification plan ([verification.rst](doc/verification.rst)), measured results ([results.rst](doc/results.rst)) and the subgraph engine's specification ([subgraph.rst](doc/subgraph.rst)) |
+| `sw/` | Software register headers ([gna_regs.h](sw/gna_regs.h), [gna_subgraph_regs.h](sw/gna_subgraph_regs.h)) |
 | `tools/` | Tool commands and versions, see [tools/README.rst](tools/README.rst) |
 
 ## Building and testing
@@ -82,12 +92,12 @@ tool runs each step. The test plan is
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the design with its checkers, and slang on the top-level, unit and gate-level testbenches; waivers in `rtl/lint/waivers.vlt`, each with its reason |
-| `make elab-gates` | Synthesis read of `gna_top` (`make elab`), refusing latches, combinational loops and undriven or multiply driven nets, then a trace of each register that its clock-gate warning names to the gate enables it reaches, failing on one that reaches none (see `tools/README.rst`) |
-| `make formal` | SymbiYosys proofs (buffer coordinator, split slot table, read ID pool at small sizes, and the array feed with the combination scheduler) |
+| `make lint` | Verilator `-Wall` and slang on the design and on the subgraph engine's units with their checkers, and slang on the top-level, unit and gate-level testbenches; waivers in `rtl/lint/`, each with its reason |
+| `make elab-gates` | Synthesis read of `gna_top` and of the subgraph engine's units (`make elab`), refusing latches, combinational loops and undriven or multiply driven nets, then a trace of each register that its clock-gate warning names to the gate enables it reaches, failing on one that reaches none (see `tools/README.rst`) |
+| `make formal` | SymbiYosys proofs (buffer coordinator, split slot table, read ID pool at small sizes, the array feed with the combination scheduler, and the subgraph table at a small size to 20 steps) |
 | `make coverage` | Every top-level case in a Verilator build with line and branch coverage, each from a random initial state, failing below 90%; exclusions in `dv/coverage/exclusions.txt`, each with its reason |
 | `make mutants` | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each against its catching test |
-| `make test` | The unit testbenches (`make unit`: memory interface, FIFO, SIMD core, subgraph table) and the top-level cases tagged `ci`, each from a random register state, against the reference model, including the performance-target cases |
+| `make test` | The unit testbenches (`make unit`: memory interface, FIFO, SIMD core, subgraph table and write unit) and the top-level cases tagged `ci`, each from a random register state, against the reference model, including the performance-target cases |
 | `make test-all` | Every top-level case but the whole dataset graphs |
 | `make datasets` | The whole dataset graphs in both job orders |
 | `make perf` | The cases that measure the performance targets |
@@ -116,48 +126,55 @@ the case. [doc/results.rst](doc/results.rst) describes each run.
 
 ## Synthesis and layout
 
-`make synth` synthesizes each unit at the ASAP7 slow corner. The whole top and
-every unit but gna_simd meet the 2,222 ps clock in the synthesis estimate, and
-gna_simd misses it by 22 ps (see the known issues).
+`make synth` synthesizes each unit at the ASAP7 slow corner. Every unit and
+the whole top meet the 2,222 ps clock in the synthesis estimate. No unit
+synthesized alone has a group of failing paths that misses on logic alone,
+that is by more than the delay of its nets over the slew limit, which layout
+buffers. The whole top has two such groups (see the known issues).
 
 `make pnr` lays out the block unit by unit, and gna_simd and gna_comb by their
-modules. At both corners, 20 layouts pass the release check and cover every
-module of the block but four units, whose layouts miss after two attempts each
-with router DRC violations at the pins of the 128x64 register-file macro. At
-best, gna_sched ends with 380 violations, gna_edge with 2,109, gna_gather with
-11 and the combination engine's weight buffer gna_comb_wbuf with 3. `make
-eqcheck` proves both netlists of every passing layout and the synthesized
-netlists of the four misses equal to the RTL. The glue of the large units and
-of the top is proven as synthesized (`make eqcheck-glue`) and is not laid out.
+modules. At both corners all 24 layouts pass the release check: every net
+routed, no router DRC violation and no negative setup or hold slack. The
+register-file pins that stopped four layouts in release 1.0 are cleared by
+aligning the macros to the M5 tracks and by blocking M5 over the strip between
+each regfile's pins and its obstruction. `make eqcheck` proves the synthesized
+and routed netlists of every layout equal to the RTL. The glue of the large
+units and of the top is proven as synthesized (`make eqcheck-glue`) and is not
+laid out.
 
 ## Known issues
 
-- Layout misses after two attempts each (see Layout): gna_sched, gna_edge,
-  gna_gather and gna_comb_wbuf end with router DRC violations at the pins of
-  the 128x64 register-file macro (380, 2,109, 11 and 3 at best). The macro
-  alignment that cleared gna_comb_out was not tried on gna_sched and gna_edge.
-  gna_sched passed under the earlier constraints, whose hold buffers placed
-  its cells differently. The glue of gna_simd, gna_comb and gna_top and the
-  units' floorplan at the top are not laid out.
-- The clock latency of each layout comes from a previous layout of the unit,
-  because the tree shifts by a few ps when the latency changes. Every figure is
-  at or below the insertion delay that its own layout measures, by up to
-  43.7 ps in gna_comb_array, whose tree came out longer than in the layout
-  before, and 0.85 of the clock-tree stage in gna_comb_wbuf.
-- gna_simd synthesized alone misses the clock in the synthesis estimate by
-  22 ps, in the mean multiply of the finalization's requantization lanes, and
-  that group misses by 145 ps unrepaired on logic alone. gna_comb alone has two
-  small unrepaired groups on logic alone, the bypass's row address step
-  (7.6 ps) and a lane's add (2.3 ps). The layouts of gna_simd_final,
-  gna_comb_bypass and gna_comb_lane meet setup at the slow corner by 42.8,
-  118.6 and 409.8 ps, and the whole-top synthesis meets the estimate with no
-  group missing on logic alone.
-- Two record stores over 4,096 bits stay in flip-flops against the storage
-  rule: the scheduler's record slots (6,096 bits) and the edge unit's bitmap
-  cache line state (4,352 bits). Each is read at two entries in one cycle
-  without a register stage, so one RAM would need two read ports, and moving
-  either changes its unit's pipeline. See the storage list in
-  `doc/verification.rst`.
+- The glue of gna_simd, gna_comb and gna_top and the units' floorplan at the
+  top are not laid out.
+- The clock latency of each layout comes from a previous layout of the unit or
+  a share of its clock-tree stage, because the tree shifts by a few ps when the
+  latency changes. Every figure is at or below the insertion delay that its own
+  layout measures, by up to 43.7 ps in gna_comb_array, 43.6 ps in
+  gna_comb_wbuf and 36.1 ps in gna_gather.
+- The whole-top synthesis has two groups that miss on logic alone, in
+  gna_simd: the merge unit's RAM read into its add (41.0 ps) and the scale
+  multiply of a requantization lane (4.7 ps). gna_simd synthesized alone has
+  none, and the layouts of gna_simd_merge and gna_simd_final meet setup at the
+  slow corner by 123.7 and 79.4 ps. Each finalization lane keeps its own copy
+  of the mean reciprocal, and the mean multiply of gna_simd still misses by up
+  to 187 ps unrepaired, within the delay of its nets over the slew limit.
+  Synthesized alone for its layout,
+  gna_simd_final has the scale multiply (58.7 ps) and a port path (31.2 ps) on
+  logic alone, and gna_comb_out two port paths (16.9 and 11.5 ps). Their
+  layouts meet setup at the slow corner by 79.4 and 152.6 ps.
+- Two RAM reads of the record stores are made and discarded, costing power
+  only: with skipping off, the bitmap cache reads its tag store for entries
+  that are not looked up, and the scheduler's intake reads the count copy for
+  the first edge of chunks 1 to 3 of a split record, enabling five macros.
+- The subgraph engine gna_subgraph_top is specified, and its model, table and
+  write unit are built, but its walk, fetch, command unit, top, top-level and
+  system testbenches are not built. The write unit has no clock gate of its own
+  yet, and a beat waits a cycle for the buffer's write port, so a stream takes
+  at most 16 entries in 17 cycles. The sampler shared with gna_edge, and
+  sample limits other than powers of two in gna_top, are not in yet.
+- The subgraph table's proof is bounded at 20 steps (small table, 4-bit keys).
+  An unbounded proof did not finish. Its vertex list is one single-port RAM, so
+  the walk's reads wait in every cycle that assigns a new local ID.
 - The weight loader keeps at most 16 requests of up to 16 beats in flight,
   scale and bias reads included, so a weight read quota above 16 gains nothing,
   and a quota below 16 slows the stream below the budget.
