@@ -280,24 +280,30 @@ not run again.
 and behavioural models of the macros. It passes with the same memory image,
 counters and cycle counts as the RTL, and every control output (each VALID and
 READY, pready_o, pslverr_o and irq_o) is known in all 2,731 cycles after
-reset. It runs without timing and on one case.
+reset. It runs without timing and on one case, and took 491 s on the netlist
+of this release.
 
 Verification
 ------------
 
-``make coverage`` measured 99.8% of the RTL's lines (3,661 of 3,668) and 99.4%
-of its branches (1,243 of 1,250), every case from a random initial state, with
-44 of the 50 testbench cover bins hit. ``make formal`` proves the buffer
-coordinator, the split slot table and the read ID pool at small sizes, and the
-array feed's group spacing, early reads and prefetch through the array hold
-with the combination scheduler, its fetch and the hold module at the shipped
-array size and at 8 rows (k-induction, complete), in about 70 s. All 30 rows
-of ``make mutants`` are killed, proven equivalent or waived with a reason.
-``make test-all`` passes all 110 cases.
+``make coverage`` measured 99.8% of the RTL's lines (3,691 of 3,698) and 99.4%
+of its branches (1,263 of 1,270), every case from a random initial state, with
+49 of the 55 testbench cover bins hit. It covers the RTL of gna_top, not the
+subgraph engine's units, which have no top-level testbench yet. ``make
+formal`` proves the buffer coordinator, the split slot table and the read ID
+pool at small sizes, and the array feed's group spacing, early reads and
+prefetch through the array hold with the combination scheduler, its fetch and
+the hold module at the shipped array size and at 8 rows (k-induction,
+complete). It also proves, to a depth of 20 steps and not beyond, that the
+subgraph table at 4 buckets of 2 entries gives no key two local IDs and
+assigns them densely. All 30 rows of ``make mutants`` are killed, proven
+equivalent or waived with a reason. ``make test-all`` passes all 119 cases,
+and ``make unit`` passes the unit testbenches of the memory interface, the
+FIFO, the SIMD core, the subgraph table and the subgraph write unit.
 
 The testbench checks the array-enable limit after every batch of every case,
 and the interrupt monitor predicts IRQ_STATUS from the status writes, fetch
 errors and register writes that it sees at the ports and checks irq_o in every
-cycle under every mask. The array hold was reviewed by a reviewer who had no
-part in it (see ``doc/design_review.rst``). The test plan is in
+cycle under every mask. The array hold and the record stores in RAM were each
+reviewed by a reviewer who had no part in them (see ``doc/design_review.rst``). The test plan is in
 ``doc/verification.rst``.

@@ -178,6 +178,22 @@ so the first sweep starts from random RAM contents.
      - Random keys, repeats, stale keys, keys of full buckets, idle cycles and
        items without a key over six batches and at least 20,000 lookups, with
        one batch reaching the largest capacity
+
+``dv/unit/subgraph_write/`` drives the subgraph engine's write unit with the
+results of random batches (duplicate seeds, one to three hops, rows of 0 to 32
+edges, weights on and off) and answers its write port from a memory model with
+random back-pressure, response latency and injected error responses. Its own
+model computes every output array from the results, and the bench compares
+the whole memory image byte for byte, including the bytes past each array's end
+and past each capacity, which must stay untouched. It checks that every burst
+holds one to four beats of one array and crosses no 4 KiB boundary, that no
+result is lost while the bench follows ``hold_o``, the edge-capacity error and
+the address of a failed burst, and the edges counted per hop. Its twelve tests
+cover one, two and three hops, the seed map with duplicates, empty rows at the
+start, middle and end of a hop, capacities reached and exceeded by one, arrays
+ending inside and on a beat, a 4 KiB crossing, heavy back-pressure, a stop in
+mid-batch, an error response and random batches. Each of three seeds runs from
+reset and from a random start state of the unit.
    * - ``reset``
      - A reset in mid-batch, a reset during the following sweep, and a batch
        whose lookups start in the first cycle after the sweep
@@ -306,15 +322,15 @@ a seed derived from its name and printed with it) and reports line and branch
 coverage per unit, without the testbench and checker files.
 ``dv/coverage/exclusions.txt`` lists each excluded point with its reason. The
 target is 90% of lines and branches, and the last run measured 99.8% of lines
-(3,661 of 3,668) and 99.4% of branches (1,243 of 1,250), with 11 points
-excluded by 8 rules. Of the testbench's 50 cover points and bins, 44 were hit. The six
+(3,691 of 3,698) and 99.4% of branches (1,263 of 1,270), with 11 points
+excluded by 8 rules. Of the testbench's 55 cover points and bins, 49 were hit. The six
 missed ones are the multi-beat write bursts and EXOKAY responses described
 above.
 
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys on four parts, each property also written as a
+``make formal`` runs SymbiYosys on five parts, each property also written as a
 concurrent assertion in the unit's bound checker:
 
 * the buffer coordinator with 16-block banks: a bank is written only while
@@ -334,7 +350,12 @@ concurrent assertion in the unit's bound checker:
   refilled before it takes its block, no row is read or takes a block before
   its fill, and each bank serves one row in a cycle, the early read in a cycle
   when its bank is free (k-induction at depth 4, complete, at the shipped Dim
-  of 32 and at 8), with three cover tasks.
+  of 32 and at 8), with three cover tasks;
+* the subgraph engine's table with two sub-tables of 4 buckets of 2 entries, a
+  stash of 2 and 4-bit keys: no key holds two local IDs in a batch, a key's
+  first result takes a new ID, and the IDs are dense (bounded model check to a
+  depth of 20 steps, not a complete proof, since an unbounded run did not
+  finish).
 
 The feed proof runs at the shipped Dim of 32 because an early read needs two
 rows of one bank to take a block in the same cycle. With rows on the
