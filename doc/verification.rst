@@ -178,6 +178,9 @@ so the first sweep starts from random RAM contents.
      - Random keys, repeats, stale keys, keys of full buckets, idle cycles and
        items without a key over six batches and at least 20,000 lookups, with
        one batch reaching the largest capacity
+   * - ``reset``
+     - A reset in mid-batch, a reset during the following sweep, and a batch
+       whose lookups start in the first cycle after the sweep
 
 ``dv/unit/subgraph_write/`` drives the subgraph engine's write unit with the
 results of random batches (duplicate seeds, one to three hops, rows of 0 to 32
@@ -194,9 +197,6 @@ start, middle and end of a hop, capacities reached and exceeded by one, arrays
 ending inside and on a beat, a 4 KiB crossing, heavy back-pressure, a stop in
 mid-batch, an error response and random batches. Each of three seeds runs from
 reset and from a random start state of the unit.
-   * - ``reset``
-     - A reset in mid-batch, a reset during the following sweep, and a batch
-       whose lookups start in the first cycle after the sweep
 
 Test plan
 ---------
