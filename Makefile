@@ -117,43 +117,30 @@ mutants: | $(BUILD)
 # reset alone and from a random start state
 UNIT_SEEDS ?= 1 2 3
 
+# Benches run from reset and from a random start state: top, file list and the
+# module that starts at random
+UNIT_RANDOM_BENCHES := gna_simd_core_tb:dv/unit/simd/simd.f:gna_simd_core \
+  gna_subgraph_table_tb:dv/unit/subgraph_table/subgraph_table.f:gna_subgraph_table \
+  gna_subgraph_write_tb:dv/unit/subgraph_write/subgraph_write.f:gna_subgraph_write
+
 unit:
 	@status=0; \
 	echo "unit: gna_mem_tb seed $(SEED)"; \
 	$(call sim_run,dv/unit/mem/mem.f,gna_mem_tb,$(SEED)) || { echo "unit: gna_mem_tb failed"; status=1; }; \
 	echo "unit: gna_fifo_tb seed $(SEED)"; \
 	$(call sim_run,dv/unit/fifo/fifo.f,gna_fifo_tb,$(SEED)) || { echo "unit: gna_fifo_tb failed"; status=1; }; \
-	for seed in $(UNIT_SEEDS); do \
-	  for start in reset random; do \
-	    log=$(BUILD)/unit-simd-$$start-$$seed.log; \
-	    state=; if [ $$start = random ]; then state="$(call sim_random_state,$$seed,gna_simd_core)"; fi; \
-	    echo "unit: gna_simd_core_tb seed $$seed from $$start, log in $$log"; \
-	    $(call sim_run,dv/unit/simd/simd.f,gna_simd_core_tb,$$seed) $$state > $$log 2>&1; result=$$?; \
-	    grep -E '^(PASS|FAIL|ERROR)' $$log; \
-	    if [ $$result -ne 0 ] || ! grep -q '^PASS gna_simd_core_tb' $$log; then \
-	      echo "unit: gna_simd_core_tb seed $$seed from $$start failed"; status=1; fi; \
-	  done; \
-	done; \
-	for seed in $(UNIT_SEEDS); do \
-	  for start in reset random; do \
-	    log=$(BUILD)/unit-subgraph-table-$$start-$$seed.log; \
-	    state=; if [ $$start = random ]; then state="$(call sim_random_state,$$seed,gna_subgraph_table)"; fi; \
-	    echo "unit: gna_subgraph_table_tb seed $$seed from $$start, log in $$log"; \
-	    $(call sim_run,dv/unit/subgraph_table/subgraph_table.f,gna_subgraph_table_tb,$$seed) $$state > $$log 2>&1; result=$$?; \
-	    grep -E '^(PASS|FAIL|ERROR)' $$log; \
-	    if [ $$result -ne 0 ] || ! grep -q '^PASS gna_subgraph_table_tb' $$log; then \
-	      echo "unit: gna_subgraph_table_tb seed $$seed from $$start failed"; status=1; fi; \
-	  done; \
-	done; \
-	for seed in $(UNIT_SEEDS); do \
-	  for start in reset random; do \
-	    log=$(BUILD)/unit-subgraph-write-$$start-$$seed.log; \
-	    state=; if [ $$start = random ]; then state="$(call sim_random_state,$$seed,gna_subgraph_write)"; fi; \
-	    echo "unit: gna_subgraph_write_tb seed $$seed from $$start, log in $$log"; \
-	    $(call sim_run,dv/unit/subgraph_write/subgraph_write.f,gna_subgraph_write_tb,$$seed) $$state > $$log 2>&1; result=$$?; \
-	    grep -E '^(PASS|FAIL|ERROR)' $$log; \
-	    if [ $$result -ne 0 ] || ! grep -q '^PASS gna_subgraph_write_tb' $$log; then \
-	      echo "unit: gna_subgraph_write_tb seed $$seed from $$start failed"; status=1; fi; \
+	for bench in $(UNIT_RANDOM_BENCHES); do \
+	  top=$${bench%%:*}; rest=$${bench#*:}; list=$${rest%%:*}; module=$${rest#*:}; \
+	  for seed in $(UNIT_SEEDS); do \
+	    for start in reset random; do \
+	      log=$(BUILD)/unit-$$module-$$start-$$seed.log; \
+	      state=; if [ $$start = random ]; then state="$(call sim_random_state,$$seed,$$module)"; fi; \
+	      echo "unit: $$top seed $$seed from $$start, log in $$log"; \
+	      $(call sim_run,$$list,$$top,$$seed) $$state > $$log 2>&1; result=$$?; \
+	      grep -E '^(PASS|FAIL|ERROR)' $$log; \
+	      if [ $$result -ne 0 ] || ! grep -q "^PASS $$top" $$log; then \
+	        echo "unit: $$top seed $$seed from $$start failed"; status=1; fi; \
+	    done; \
 	  done; \
 	done; \
 	exit $$status
