@@ -2,8 +2,10 @@
 
 import numpy as np
 
-from gna_model import (BEAT, MASK32, RESP_SLVERR, Memory, Region,  # noqa: F401
-                       Unpredictable, floor_beat, sample_positions)
+from gna_model import (BEAT, ERR_ABORT, ERR_DESCRIPTOR, ERR_INDEX,  # noqa: F401
+                       ERR_NONE, ERR_RD_DECERR, ERR_RD_SLVERR, ERR_ROW_PTR,
+                       ERR_WR_DECERR, ERR_WR_SLVERR, MASK32, RESP_SLVERR, Memory,
+                       Region, Unpredictable, floor_beat, sample_positions)
 
 DESC_BYTES = 128
 STATUS_OFFSET = 0x60
@@ -27,15 +29,6 @@ BUCKET_ENTRIES = 16
 STASH_ENTRIES = 16
 MULTIPLIERS = (0x9E3779, 0x6A09E7)
 
-ERR_NONE = 0
-ERR_RD_SLVERR = 1
-ERR_RD_DECERR = 2
-ERR_WR_SLVERR = 3
-ERR_WR_DECERR = 4
-ERR_INDEX = 5
-ERR_ROW_PTR = 6
-ERR_DESCRIPTOR = 7
-ERR_ABORT = 8
 ERR_VERTEX_CAPACITY = 9
 ERR_EDGE_CAPACITY = 10
 ERR_TABLE_OVERFLOW = 11
