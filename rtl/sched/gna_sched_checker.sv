@@ -22,6 +22,7 @@ module gna_sched_checker
     input logic                                                  store_re_i,
     input logic         [    RecAddrWidth-1:0]                   store_raddr_i,
     input rec_word_t                                             store_rdata_i,
+    input logic                                                  count_re_i,
     input logic                                                  count_base_valid_i,
     input logic                                                  count_base_forwarded_i,
     input chunk_count_t                                          count_base_i,
@@ -174,6 +175,12 @@ module gna_sched_checker
       count_base_valid_i |-> written_q[store_waddr_i]
       && (count_base_i == shadow_q[store_waddr_i].counts))
   else $error("gna_sched: intake added to counts other than the last ones written");
+
+  // Counts that start from zero need no read of the count copy
+  count_read_used :
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || flush_i)
+      count_re_i |=> count_base_valid_i)
+  else $error("gna_sched: count copy read for an edge that starts from zero");
 
   count_base_forwarded :
   cover property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || flush_i)
@@ -331,6 +338,7 @@ bind gna_sched gna_sched_checker u_sched_checker (
     .store_re_i            (rec_re),
     .store_raddr_i         (rec_raddr),
     .store_rdata_i         (rec_rdata),
+    .count_re_i            (count_re),
     .count_base_valid_i    (count_base_valid),
     .count_base_forwarded_i(count_base_forwarded),
     .count_base_i          (count_base),

@@ -68,6 +68,7 @@ module gna_sched_intake
   logic [EdgeIndexWidth-1:0] write_index_q;
   logic fill_disperse_q;
   logic [ChunkIndexWidth-1:0] accept_chunk;
+  logic accept_first;
   logic [RecSlotWidth-1:0] accept_slot;
   logic [RecSlots-1:0] busy_q;
   logic free_any;
@@ -151,11 +152,15 @@ module gna_sched_intake
 
   // Deal edge i of a split record to chunk i mod 4, the order in which request issue replays
   // it. A whole record adds every edge into chunk 0, so the dispatcher reads its sums in one word.
-  assign accept_slot  = rec_head_i ? free_slot : write_slot_q;
+  assign accept_slot = rec_head_i ? free_slot : write_slot_q;
   assign accept_chunk = (rec_head_i || !fill_disperse_q) ? '0 : write_index_q[ChunkIndexWidth-1:0];
 
-  // Read the chunk that the edge adds to
-  assign count_re_o    = accept && !rec_head_i;
+  // The first edge of chunks 1 to 3 starts from zero
+  assign accept_first = !rec_head_i && (accept_chunk != '0) && (write_index_q < EdgeIndexWidth'(MaxChunks));
+
+  // Read the chunk that the edge adds to, except where its counts start from zero, to save the
+  // read power of the count copy
+  assign count_re_o = accept && !rec_head_i && !accept_first;
   assign count_raddr_o = {accept_slot, accept_chunk};
 
   // Register the beat
@@ -169,12 +174,12 @@ module gna_sched_intake
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      in_head_q <= rec_head_i;
-      in_last_q <= rec_last_i;
-      in_slot_q <= accept_slot;
-      in_index_q <= write_index_q;
-      in_chunk_q <= accept_chunk;
-      in_first_q  <= !rec_head_i && (accept_chunk != '0) && (write_index_q < EdgeIndexWidth'(MaxChunks));
+      in_head_q   <= rec_head_i;
+      in_last_q   <= rec_last_i;
+      in_slot_q   <= accept_slot;
+      in_index_q  <= write_index_q;
+      in_chunk_q  <= accept_chunk;
+      in_first_q  <= accept_first;
       in_vertex_q <= rec_vertex_i;
       in_degree_q <= rec_degree_i;
       in_weight_q <= rec_weight_i;
