@@ -110,6 +110,10 @@ halo_gna_comb_wbuf = 10 10
 # from the write data pins of the regfile macros
 hold_margin_gna_edge = 25
 
+# Detailed routing took over 15 ps of hold slack from the write address pins
+# of the count copy's regfile macros in gna_sched
+hold_margin_gna_sched = 25
+
 # Clock-tree insertion delay of each unit in ps, which the constraints give
 # the port clock. Each figure is the least insertion delay at the register
 # clock pins over WC and BC (at BC in every unit) of the run named above it,
