@@ -411,9 +411,9 @@ severity, the fix and the test or run that covers it.
        of chunks 1 to 3 of a split record and discards the data, enabling five
        macros each time (708 reads in ``review_store_sched_abort_reuse``).
      - low
-     - Not fixed in this release, listed under known issues. The fix skips the
-       read for a chunk's first edge.
-     - A count of count-copy reads, not yet written
+     - The intake skips the read for a chunk's first edge.
+     - The scheduler checker's ``count_read_used``, which fired 708 times in
+       ``review_store_sched_abort_reuse`` with the old read enable
    * - In both stores: the same word written and read in one cycle, writes in
        consecutive cycles, a read in the cycle after a write, slots released
        and taken again at once, pass starts and aborts with writes in flight,

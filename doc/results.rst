@@ -91,7 +91,7 @@ without the buffers that layout adds to nets of high fan-out.
    gna_cmd | 12,555 | 3,231 | 1,758 | 0 | 0 | 0 | +34 | 0
    gna_mem | 26,810 | 6,789 | 3,710 | 28 | 2,601 | +14 | +33 | 0
    gna_edge | 54,709 | 14,499 | 8,120 | 68 | 9,460 | +76 | -57 | 23
-   gna_sched | 18,239 | 4,556 | 2,592 | 16 | 2,090 | +135 | +113 | 0
+   gna_sched | 18,626 | 4,556 | 2,609 | 16 | 2,090 | +28 | +127 | 0
    gna_gather | 88,344 | 20,756 | 12,735 | 112 | 100,822 | +15 | -1,429 | 51
    gna_simd | 617,342 | 99,907 | 87,548 | 440 | 40,963 | +16 | -1,844 | 9,636
    gna_abc | 20,704 | 4,785 | 3,160 | 32 | 88,060 | +68 | -143 | 240
@@ -158,7 +158,7 @@ design. The insertion delay is the least at BC.
    gna_cmd | 12,555 | 22,276 | 0 | 4,007 | 132.7 | 385.1 | 8.4 | 32.7 | 75.0 | 74 | 0 | 0
    gna_mem | 26,810 | 62,010 | 28 | 24,004 | 247.7 | 433.3 | 7.0 | 49.8 | 108.0 | 96 | 0 | 0
    gna_abc | 20,704 | 76,089 | 32 | 157,384 | 235.6 | 442.7 | 6.7 | 61.9 | 199.4 | 196 | 0 | 0
-   gna_sched | 18,239 | 32,335 | 16 | 11,834 | 665.1 | 1,049.8 | 7.3 | 31.2 | 76.6 | 71 | 0 | 0
+   gna_sched | 18,626 | 36,015 | 16 | 11,874 | 596.9 | 1,047.4 | 21.0 | 38.8 | 89.9 | 71 | 0 | 0
    gna_edge | 54,709 | 115,890 | 68 | 43,069 | 194.3 | 860.8 | 6.8 | 45.5 | 145.1 | 120 | 0 | 0
    gna_gather | 88,344 | 194,445 | 112 | 168,991 | 83.4 | 386.4 | 6.6 | 78.5 | 262.1 | 226 | 0 | 0
    gna_simd_core | 70,006 | 125,899 | 90 | 44,189 | 487.8 | 903.7 | 7.0 | 42.5 | 153.1 | 141 | 0 | 0
@@ -218,7 +218,7 @@ as an attempt when it lays out the final RTL with a stated change of settings.
    :delim: |
 
    Layout | Attempts | Result
-   gna_sched | macros aligned, latency 71 | passes at the first attempt
+   gna_sched | macros aligned, latency 71; then a hold margin of 25 ps | the first routed clean but missed hold at BC by 5.74 ps at a 32x46 regfile address pin; the second passes
    gna_edge | macros aligned, latency 140; then latency 120 and a hold margin of 25 ps | the first routed clean but missed hold at BC by 6.9 ps at 32x46 regfile data pins, and its latency was above its insertion delay of 134.2 ps; the second passes
    gna_gather | pin strips blocked, latency 226; then also a hold margin of 20 ps | the first routed clean but missed hold at BC by 2.35 ps at a fakeram7 data pin; the second passes
    gna_comb_wbuf | pin strips blocked | passes at the first attempt

@@ -473,12 +473,16 @@ flip-flops. The two record stores that did were moved as follows.
   the counts of the chunk that an edge adds to when it takes the edge, from a
   copy of the counts written together with the store. Where it reads the word
   written in the same cycle, it takes the counts from a forwarding register.
+  The intake skips the read for the first edge of chunks 1 to 3 of a split
+  record, whose counts start from zero.
   Two bits per slot stay in flip-flops because the dispatch needs them before
   its read: whether chunk 0 is the record's last chunk and whether the record
   has no edges. The header of the record being filled is held in a register,
   since every chunk word carries it. The bound checker keeps the last word
   written to each entry and asserts that the dispatch's read, the word that a
-  later chunk walks on and the counts that the intake adds to all equal it.
+  later chunk walks on and the counts that the intake adds to all equal it,
+  and that every read of the count copy is followed by an edge that adds to
+  the counts read.
 * The edge unit's bitmap cache kept a valid bit, a pending bit, a 27-bit tag
   and a 5-bit fill slot for each of 128 sets. The fill slot is now held by the
   fill. Each of the 32 fill slots carries a mark while its set waits for it, so
