@@ -178,9 +178,10 @@ module gna_edge_bitmap
 
   // Read the tag of each lookup as it enters the stage. The tag store holds the word while
   // the lookup waits, so a retag of the set from the cycle of the read on is kept beside
-  // it. A retag in the cycle of the read leaves the word undefined.
+  // it. A retag in the cycle of the read leaves the word undefined. An entry that is not
+  // looked up (skipping off or a lookup error) leaves the store idle to save power.
   assign next_set = lookup_word_addr_i[3+:SetWidth];
-  assign tag_read = move_o && lookup_valid_i;
+  assign tag_read = move_o && lookup_valid_i && skip_en_i && !lookup_error_i;
   assign late_retag = r5_allocate_q && (move_o ? (r5_set == next_set) : (r5_set == set));
 
   always_ff @(posedge clk_i) begin

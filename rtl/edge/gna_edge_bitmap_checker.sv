@@ -108,8 +108,13 @@ module gna_edge_bitmap_checker
   // Every lookup reads its tag as it enters the stage and not again while it waits
   tag_read_once :
   assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || clear_i)
-      r4_valid_q |-> (move_q ? (tag_read_q && (tag_read_set_q == set)) : !tag_read_q))
+      lookup |-> (move_q ? (tag_read_q && (tag_read_set_q == set)) : !tag_read_q))
   else $error("gna_edge_bitmap: lookup tag not read exactly once as the lookup enters");
+
+  // Leave the tag store idle for an entry that is not looked up
+  tag_read_for_lookup :
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1 || clear_i) tag_read |=> lookup)
+  else $error("gna_edge_bitmap: tag read for an entry that is not looked up");
 
   // A retag in the cycle of the lookup reaches it past the tag store
   retag_forwarded :
