@@ -404,9 +404,9 @@ severity, the fix and the test or run that covers it.
    * - With skipping off, every resolved entry reads the bitmap cache's tag
        store although no lookup uses it (1,043 reads in ``agg_sum_plain``).
      - low
-     - Not fixed in this release, listed under known issues. The fix enables
-       the tag read only for entries that are looked up.
-     - A count of tag-store reads in a case with skipping off, not yet written
+     - The tag read is enabled only for entries that are looked up.
+     - The bitmap cache checker's ``tag_read_for_lookup``, which fired 1,043
+       times in ``agg_sum_plain`` with the old read enable
    * - The intake reads the count copy of the record store for the first edge
        of chunks 1 to 3 of a split record and discards the data, enabling five
        macros each time (708 reads in ``review_store_sched_abort_reuse``).

@@ -90,7 +90,7 @@ without the buffers that layout adds to nets of high fan-out.
    Top | Cells | Registers | Cell area (um2) | Macros | Macro area (um2) | Estimate slack (ps) | Worst slack, unrepaired (ps) | Failing endpoints, unrepaired
    gna_cmd | 12,555 | 3,231 | 1,758 | 0 | 0 | 0 | +34 | 0
    gna_mem | 26,810 | 6,789 | 3,710 | 28 | 2,601 | +14 | +33 | 0
-   gna_edge | 54,709 | 14,499 | 8,120 | 68 | 9,460 | +76 | -57 | 23
+   gna_edge | 54,949 | 14,499 | 8,126 | 68 | 9,460 | +113 | -86 | 86
    gna_sched | 18,626 | 4,556 | 2,609 | 16 | 2,090 | +28 | +127 | 0
    gna_gather | 88,344 | 20,756 | 12,735 | 112 | 100,822 | +15 | -1,429 | 51
    gna_simd | 617,342 | 99,907 | 87,548 | 440 | 40,963 | +16 | -1,844 | 9,636
@@ -159,7 +159,7 @@ design. The insertion delay is the least at BC.
    gna_mem | 26,810 | 62,010 | 28 | 24,004 | 247.7 | 433.3 | 7.0 | 49.8 | 108.0 | 96 | 0 | 0
    gna_abc | 20,704 | 76,089 | 32 | 157,384 | 235.6 | 442.7 | 6.7 | 61.9 | 199.4 | 196 | 0 | 0
    gna_sched | 18,626 | 36,015 | 16 | 11,874 | 596.9 | 1,047.4 | 21.0 | 38.8 | 89.9 | 71 | 0 | 0
-   gna_edge | 54,709 | 115,890 | 68 | 43,069 | 194.3 | 860.8 | 6.8 | 45.5 | 145.1 | 120 | 0 | 0
+   gna_edge | 54,949 | 116,187 | 68 | 43,082 | 221.9 | 881.4 | 15.9 | 55.8 | 138.9 | 120 | 0 | 0
    gna_gather | 88,344 | 194,445 | 112 | 168,991 | 83.4 | 386.4 | 6.6 | 78.5 | 262.1 | 226 | 0 | 0
    gna_simd_core | 70,006 | 125,899 | 90 | 44,189 | 487.8 | 903.7 | 7.0 | 42.5 | 153.1 | 141 | 0 | 0
    gna_simd_merge | 46,161 | 98,101 | 32 | 32,340 | 123.7 | 372.6 | 6.5 | 43.5 | 142.6 | 120 | 0 | 0
@@ -208,7 +208,8 @@ settings of ``syn/pnr/config.mk`` cleared them:
   (``syn/pnr/pin_strip_blockage.tcl``). About one pin in four lies in line with
   a supply bar that starts 24 nm past the pin, and a via dropped in that strip
   shorted the bar. This cleared the last 3 violations of gna_comb_wbuf and
-  those of gna_gather.
+  those of gna_gather and, after a last RTL change had moved its cells, of
+  gna_edge.
 
 The table gives the runs of this release on the current design. A run counts
 as an attempt when it lays out the final RTL with a stated change of settings.
@@ -219,7 +220,7 @@ as an attempt when it lays out the final RTL with a stated change of settings.
 
    Layout | Attempts | Result
    gna_sched | macros aligned, latency 71; then a hold margin of 25 ps | the first routed clean but missed hold at BC by 5.74 ps at a 32x46 regfile address pin; the second passes
-   gna_edge | macros aligned, latency 140; then latency 120 and a hold margin of 25 ps | the first routed clean but missed hold at BC by 6.9 ps at 32x46 regfile data pins, and its latency was above its insertion delay of 134.2 ps; the second passes
+   gna_edge | macros aligned, latency 140; then latency 120 and a hold margin of 25 ps; on the final RTL, also pin strips blocked | the first routed clean but missed hold at BC by 6.9 ps at 32x46 regfile data pins, and its latency was above its insertion delay of 134.2 ps; the second passed. After a last change of the tag read, the layout at these settings left 366 violations at one record-store regfile's pins against its supply bars, and with M5 blocked at the pin strips it passes
    gna_gather | pin strips blocked, latency 226; then also a hold margin of 20 ps | the first routed clean but missed hold at BC by 2.35 ps at a fakeram7 data pin; the second passes
    gna_comb_wbuf | pin strips blocked | passes at the first attempt
    gna_simd_final | latency 224; then 181 | the first missed hold at BC by 18.7 ps with its latency above its insertion delay of 181.8 ps; the second passes

@@ -488,7 +488,7 @@ flip-flops. The two record stores that did were moved as follows.
   fill. Each of the 32 fill slots carries a mark while its set waits for it, so
   the lookup finds a pending set's fill among the slots that record its set,
   and a returning fill checks its own mark. The tags are in a two-port RAM that
-  the lookup reads as it enters its stage. The word is held while the lookup
+  the lookup reads as it enters its stage, only for an entry that is looked up. The word is held while the lookup
   waits, and a retag of the same set in the cycle of the read or later is kept
   in a register that the lookup takes instead, because a read of the word being
   written is undefined. The valid and pending bits stay in flip-flops, a

@@ -162,8 +162,6 @@ laid out.
   gna_simd_final has the scale multiply (58.7 ps) and a port path (31.2 ps) on
   logic alone, and gna_comb_out two port paths (16.9 and 11.5 ps). Their
   layouts meet setup at the slow corner by 79.4 and 152.6 ps.
-- With skipping off, the bitmap cache reads its tag store for entries that are
-  not looked up, costing power only.
 - The subgraph engine gna_subgraph_top is specified, and its model, table and
   write unit are built, but its walk, fetch, command unit, top, top-level and
   system testbenches are not built. The write unit has no clock gate of its own
