@@ -96,16 +96,21 @@ without the buffers that layout adds to nets of high fan-out.
    gna_simd | 617,342 | 99,907 | 87,548 | 440 | 40,963 | +16 | -1,844 | 9,636
    gna_abc | 20,704 | 4,785 | 3,160 | 32 | 88,060 | +68 | -143 | 240
    gna_comb | 680,742 | 138,214 | 99,885 | 155 | 62,316 | +29 | -84 | 84
-   gna_top | 1,516,216 | 292,178 | 219,062 | 851 | 306,312 | +60 | -1,487 | 10,050
+   gna_top | 1,516,836 | 292,178 | 219,010 | 851 | 306,312 | +74 | -1,410 | 10,257
 
 Every unit and the whole top meet the 2,222 ps clock in the estimate. A group
 of failing endpoints misses on logic alone when its worst slack is below the
 delay of its nets over the slew limit (``setup_groups.txt``), and no unit
-synthesized alone has such a group. The whole top has two, in the units of
-gna_simd: the merge unit's RAM read into its add (41.0 ps) and the scale
-multiply of a requantization lane (4.7 ps). The layouts of gna_simd_merge and
-gna_simd_final meet setup at the slow corner by 123.7 and 79.4 ps, and both
-groups are listed under the README's known issues. Each finalization lane
+synthesized alone has such a group. The whole top has four: the merge unit's
+RAM read into its add (60.7 ps) and into its RAM's write data (51.6 ps), the
+memory interface's ID pool into its arbiter (57.6 ps), and the bias RAM's read
+into the finalization's output (253.6 ps against 233.8 ps of slow nets). They
+change from run to run of the whole top with small changes elsewhere (the run
+before the last two changes of the scheduler and the edge unit had two, the
+merge read at 41.0 ps and a scale multiply at 4.7 ps). The layouts of
+gna_simd_merge, gna_mem, gna_simd_bias and gna_simd_final meet setup at the
+slow corner by 123.7, 247.7, 780.9 and 79.4 ps, and the groups are listed under
+the README's known issues. Each finalization lane
 keeps its own copy of the mean reciprocal, so the mean multiply, which missed
 by 145 ps on logic alone in release 1.0, now misses only within the delay of
 its nets over the slew limit.
@@ -235,7 +240,8 @@ gna_top with their clock gates, reset synchronizer, pass-control copies and
 wiring, is not laid out, and neither is the units' floorplan at the top. The
 table counts the signals that the synthesized top (``make synth
 SYNTH_TOPS=gna_top``) connects from one unit to another, so constant and
-unused bits are left out.
+unused bits are left out. The counts were taken on the synthesized top of
+release 1.0 and were not taken again. No unit's ports have changed since.
 
 .. csv-table::
    :header-rows: 1

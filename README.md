@@ -151,16 +151,17 @@ laid out.
   latency changes. Every figure is at or below the insertion delay that its own
   layout measures, by up to 43.7 ps in gna_comb_array, 43.6 ps in
   gna_comb_wbuf and 36.1 ps in gna_gather.
-- The whole-top synthesis has two groups that miss on logic alone, in
-  gna_simd: the merge unit's RAM read into its add (41.0 ps) and the scale
-  multiply of a requantization lane (4.7 ps). gna_simd synthesized alone has
-  none, and the layouts of gna_simd_merge and gna_simd_final meet setup at the
-  slow corner by 123.7 and 79.4 ps. Each finalization lane keeps its own copy
-  of the mean reciprocal, and the mean multiply of gna_simd still misses by up
-  to 187 ps unrepaired, within the delay of its nets over the slew limit.
-  Synthesized alone for its layout,
-  gna_simd_final has the scale multiply (58.7 ps) and a port path (31.2 ps) on
-  logic alone, and gna_comb_out two port paths (16.9 and 11.5 ps). Their
+- The whole-top synthesis meets the estimate but has four groups that miss on
+  logic alone, which change from run to run with small changes elsewhere: the
+  merge unit's RAM read into its add (60.7 ps) and into its RAM's write data
+  (51.6 ps), the memory interface's ID pool into its arbiter (57.6 ps) and the
+  bias RAM's read into the finalization's output (19.8 ps past its slow nets).
+  No unit synthesized alone has one, and the layouts of those modules meet
+  setup at the slow corner. The mean multiply of gna_simd, with a copy of the
+  reciprocal in each lane, still misses by up to 187 ps unrepaired, within the
+  delay of its nets over the slew limit. Synthesized alone for their layouts,
+  gna_simd_final keeps the scale multiply (58.7 ps) and a port path (31.2 ps)
+  on logic alone, and gna_comb_out two port paths (16.9 and 11.5 ps). Their
   layouts meet setup at the slow corner by 79.4 and 152.6 ps.
 - The subgraph engine gna_subgraph_top is specified, and its model, table and
   write unit are built, but its walk, fetch, command unit, top, top-level and
