@@ -287,7 +287,7 @@ not run again.
 and behavioural models of the macros. It passes with the same memory image,
 counters and cycle counts as the RTL, and every control output (each VALID and
 READY, pready_o, pslverr_o and irq_o) is known in all 2,731 cycles after
-reset. It runs without timing and on one case, and took 491 s on the netlist
+reset. It runs without timing and on one case, and took 399 s on the netlist
 of this release.
 
 Verification
