@@ -130,7 +130,7 @@ the case. [doc/results.rst](doc/results.rst) describes each run.
 the whole top meet the 2,222 ps clock in the synthesis estimate. No unit
 synthesized alone has a group of failing paths that misses on logic alone,
 that is by more than the delay of its nets over the slew limit, which layout
-buffers. The whole top has two such groups (see the known issues).
+buffers. The whole top has four such groups (see the known issues).
 
 `make pnr` lays out the block unit by unit, and gna_simd and gna_comb by their
 modules. At both corners all 24 layouts pass the release check: every net
