@@ -389,19 +389,31 @@ module gna_subgraph_write
 
   assign hold_o = hold_q;
 
-  // Pick one assembled beat per cycle, round robin
-  always_comb begin
-    write_grant  = '0;
-    write_stream = '0;
+  // Find the first requesting stream at or after the start
+  function automatic stream_t pick_stream(input logic [Streams-1:0] request, input stream_t start);
+    stream_t picked;
+    logic    found;
+    picked = '0;
+    found  = 1'b0;
     for (int unsigned k = 0; k < Streams; k++) begin
       stream_t s;
-      s = stream_t'((32'(write_rr_q) + k) % Streams);
-      if (write_request[s] && (write_grant == '0)) begin
-        write_grant[s] = 1'b1;
-        write_stream   = s;
+      s = stream_t'((32'(start) + k) % Streams);
+      if (request[s] && !found) begin
+        picked = s;
+        found  = 1'b1;
       end
     end
-  end
+    return picked;
+  endfunction
+
+  // Step a round-robin pointer past the stream just served
+  function automatic stream_t next_stream(input stream_t served);
+    return (32'(served) == Streams - 1) ? '0 : served + 1'b1;
+  endfunction
+
+  // Pick one assembled beat per cycle, round robin
+  assign write_stream = pick_stream(write_request, write_rr_q);
+  assign write_grant  = (write_request != '0) ? (Streams'(1) << write_stream) : '0;
 
   // Write the picked beat into the buffer a cycle later
   always_ff @(posedge clk_i) begin
@@ -411,7 +423,7 @@ module gna_subgraph_write
     end else begin
       buffer_we_q <= (write_grant != '0);
       if (write_grant != '0) begin
-        write_rr_q <= (32'(write_stream) == Streams - 1) ? '0 : write_stream + 1'b1;
+        write_rr_q <= next_stream(write_stream);
       end
     end
   end
@@ -541,18 +553,8 @@ module gna_subgraph_write
   end
 
   // Pick one stream's burst, round robin, so that every stream is served
-  always_comb begin
-    form_grant  = '0;
-    form_stream = '0;
-    for (int unsigned k = 0; k < Streams; k++) begin
-      stream_t s;
-      s = stream_t'((32'(form_rr_q) + k) % Streams);
-      if (burst_ready_q[s] && (form_grant == '0)) begin
-        form_grant[s] = 1'b1;
-        form_stream   = s;
-      end
-    end
-  end
+  assign form_stream = pick_stream(burst_ready_q, form_rr_q);
+  assign form_grant  = (burst_ready_q != '0) ? (Streams'(1) << form_stream) : '0;
 
   assign form = !req_valid_q && !halted_q && !halt && (form_grant != '0)
       && !response_full
@@ -566,7 +568,7 @@ module gna_subgraph_write
     end else begin
       if (form) begin
         req_valid_q <= 1'b1;
-        form_rr_q   <= (32'(form_stream) == Streams - 1) ? '0 : form_stream + 1'b1;
+        form_rr_q   <= next_stream(form_stream);
       end else if (req_accept) begin
         req_valid_q <= 1'b0;
       end
