@@ -14,8 +14,9 @@ interface gna_sg_key_if;
   logic              [ 7:0] weight;
   // Seed list entry at hop 0, edge position of the column index otherwise
   logic [PositionWidth-1:0] position;
+  data_err_e                data_err;
 
-  modport src(output valid, has_key, key, row_last, hop, weight, position, input ready);
-  modport dst(input valid, has_key, key, row_last, hop, weight, position, output ready);
+  modport src(output valid, has_key, key, row_last, hop, weight, position, data_err, input ready);
+  modport dst(input valid, has_key, key, row_last, hop, weight, position, data_err, output ready);
 
 endinterface

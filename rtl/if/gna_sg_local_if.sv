@@ -15,8 +15,9 @@ interface gna_sg_local_if;
   hop_t                     hop;
   logic              [ 7:0] weight;
   logic [PositionWidth-1:0] position;
+  data_err_e                data_err;
 
-  modport src(output valid, has_key, key, local_id, fresh, status, row_last, hop, weight, position);
-  modport dst(input valid, has_key, key, local_id, fresh, status, row_last, hop, weight, position);
+  modport src(output valid, has_key, key, local_id, fresh, status, row_last, hop, weight, position, data_err);
+  modport dst(input valid, has_key, key, local_id, fresh, status, row_last, hop, weight, position, data_err);
 
 endinterface

@@ -84,6 +84,18 @@ package gna_subgraph_pkg;
     LookupOverflow = 2'd2
   } lookup_status_e;
 
+  // Data error carried by an item in table order
+  typedef enum logic [1:0] {
+    DataOk = 2'd0,
+    DataRange = 2'd1,
+    DataRowPtr = 2'd2,
+    DataEdgeCap = 2'd3
+  } data_err_e;
+
+  // Read tags of the walk and the fetch carry their hop in the top bits, so that an error
+  // response names the hop of the failing read
+  localparam int unsigned TagHopLsb = gna_pkg::ReadTagWidth - HopWidth;
+
   // Error codes of the status record
   localparam logic [3:0] ErrNone = 4'd0;
   localparam logic [3:0] ErrReadSlverr = 4'd1;

@@ -54,6 +54,7 @@ module gna_subgraph_table
     hop_t                     hop;
     logic [7:0]               weight;
     logic [PositionWidth-1:0] position;
+    data_err_e                data_err;
   } item_t;
 
   // Batch control
@@ -226,7 +227,8 @@ module gna_subgraph_table
         row_last: key.row_last,
         hop: key.hop,
         weight: key.weight,
-        position: key.position
+        position: key.position,
+        data_err: key.data_err
     };
   end
 
@@ -483,6 +485,7 @@ module gna_subgraph_table
   assign result.hop = out_item_q.hop;
   assign result.weight = out_item_q.weight;
   assign result.position = out_item_q.position;
+  assign result.data_err = out_item_q.data_err;
   assign stash_insert_o = out_valid_q && out_stash_q;
 
   // Count the fresh results presented before this cycle

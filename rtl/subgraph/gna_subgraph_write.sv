@@ -223,7 +223,8 @@ module gna_subgraph_write
     if (!rst_ni || batch_start_i) begin
       in_valid_q <= 1'b0;
     end else begin
-      in_valid_q <= result.valid && (result.status == LookupOk) && active_q && !halted_q && !halt;
+      in_valid_q <= result.valid && (result.status == LookupOk) && (result.data_err == DataOk)
+          && active_q && !halted_q && !halt;
     end
   end
 

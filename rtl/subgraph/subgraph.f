@@ -3,6 +3,9 @@ rtl/subgraph/gna_subgraph_pkg.sv
 rtl/if/gna_sg_key_if.sv
 rtl/if/gna_sg_local_if.sv
 rtl/if/gna_sg_vlist_if.sv
+rtl/if/gna_sg_front_if.sv
+rtl/if/gna_sg_ctrl_if.sv
+rtl/if/gna_rd_if.sv
 rtl/if/gna_wr_if.sv
 rtl/lib/gna_ram_pkg.sv
 rtl/lib/gna_ram_1rw.sv

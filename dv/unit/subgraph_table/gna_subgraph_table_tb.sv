@@ -390,6 +390,7 @@ module gna_subgraph_table_tb;
       key_bus.hop <= presented.hop;
       key_bus.weight <= presented.weight;
       key_bus.position <= presented.position;
+      key_bus.data_err <= DataOk;
     end else begin
       key_bus.has_key <= 1'($urandom());
       key_bus.key <= random_key();

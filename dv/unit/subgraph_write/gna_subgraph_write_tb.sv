@@ -429,6 +429,7 @@ module gna_subgraph_write_tb;
     result_bus.hop <= item.hop;
     result_bus.weight <= item.weight;
     result_bus.position <= item.position;
+    result_bus.data_err <= DataOk;
 
     // Memory side: random back-pressure and in-order responses
     wr_bus.req_ready <= $urandom_range(99) < req_ready_pct;
