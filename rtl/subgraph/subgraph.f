@@ -16,3 +16,4 @@ rtl/subgraph/gna_subgraph_stash.sv
 rtl/subgraph/gna_subgraph_table.sv
 rtl/subgraph/gna_subgraph_write_pack.sv
 rtl/subgraph/gna_subgraph_write.sv
+rtl/subgraph/gna_subgraph_walk.sv
