@@ -83,6 +83,7 @@ module gna_subgraph_walk
 
   // Seed list
   seed_line_t                            seed_lines;
+  logic          [   WordIndexWidth-1:0] seed_end_lane;
   seed_line_t                            seed_issue_q;
   seed_line_t                            seed_load_q;
   seed_line_t                            seed_out_line_q;
@@ -90,7 +91,8 @@ module gna_subgraph_walk
   logic          [   WordIndexWidth-1:0] seed_lane_q;
   logic          [   WordIndexWidth-1:0] seed_last_lane;
   logic          [        SeedSlots-1:0] seed_valid_q;
-  logic          [      SeedSlotWidth:0] seed_in_use;
+  seed_line_t                            seed_count_lines;
+  seed_line_t                            seed_last_line;
   logic          [      SeedSlotWidth:0] seed_free;
   seed_line_t                            seed_left;
   logic          [                  2:0] seed_beats;
@@ -108,8 +110,11 @@ module gna_subgraph_walk
   hop_t                                  walk_hop_q;
   vertex_count_t                         walk_index_q;
   logic                                  walk_done_q;
-  logic                                  hop_known;
-  vertex_count_t                         hop_size;
+  hop_t                                  limit_hop_q;
+  logic                                  limit_valid;
+  logic                                  hop_known_q;
+  vertex_count_t                         hop_size_q;
+  vertex_count_t                         count_q;
   logic                                  walk_more;
   logic                                  walk_hop_end;
   logic                                  list_take;
@@ -136,6 +141,8 @@ module gna_subgraph_walk
   logic                                  head_read_q;
 
   // Read request register
+  line_t                                 seed_base_q;
+  line_t                                 row_ptr_base_q;
   logic                                  req_valid_q;
   addr_t                                 req_addr_q;
   logic          [    ReqBeatsWidth-1:0] req_beats_m1_q;
@@ -197,14 +204,44 @@ module gna_subgraph_walk
 
   assign ctrl.walk_idle = !running_q && (beats_due_q == '0);
 
-  // Seed lines, lanes and free slots
-  assign seed_lines = seed_line_t'((ctrl.cfg.seed_count + SeedCountWidth'(WordsPerLine - 1))
-                                   >> WordIndexWidth);
-  assign seed_last_lane = (seed_out_line_q == seed_lines - 1'b1)
-      ? WordIndexWidth'(ctrl.cfg.seed_count - 1'b1) : '1;
-  assign seed_in_use = (SeedSlotWidth + 1)'(seed_issue_q - seed_load_q);
-  assign seed_free = (SeedSlotWidth + 1)'(SeedSlots) - seed_in_use;
-  assign seed_left = seed_lines - seed_issue_q;
+  // Size the seed list once at start, since the configuration holds until the next one
+  assign seed_count_lines = seed_line_t'((ctrl.cfg.seed_count
+      + SeedCountWidth'(WordsPerLine - 1)) >> WordIndexWidth);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      seed_lines     <= '0;
+      seed_last_line <= '0;
+      seed_end_lane  <= '0;
+    end else if (ctrl.start) begin
+      seed_lines     <= seed_count_lines;
+      seed_last_line <= seed_count_lines - 1'b1;
+      seed_end_lane  <= WordIndexWidth'(ctrl.cfg.seed_count - 1'b1);
+    end
+  end
+
+  assign seed_last_lane = (seed_out_line_q == seed_last_line) ? seed_end_lane : '1;
+
+  // Count the lines left to read and the free slots, to keep the burst size
+  // off a subtraction
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      seed_left <= '0;
+      seed_free <= '0;
+    end else if (ctrl.start) begin
+      seed_left <= seed_count_lines;
+      seed_free <= (SeedSlotWidth + 1)'(SeedSlots);
+    end else if (halt) begin
+      seed_left <= '0;
+      seed_free <= '0;
+    end else begin
+      if (req_load && seed_issue) begin
+        seed_left <= seed_left - seed_line_t'(seed_beats);
+      end
+      seed_free <= seed_free + (SeedSlotWidth + 1)'(seed_load)
+          - ((req_load && seed_issue) ? (SeedSlotWidth + 1)'(seed_beats) : '0);
+    end
+  end
 
   // Size the next seed burst by the lines left and the free slots
   always_comb begin
@@ -281,11 +318,27 @@ module gna_subgraph_walk
   end
 
   // Frontier of the walk's hop: the table's count until the hop before has
-  // been presented in full, then its final size
-  assign hop_known = (ctrl.hops_done >= {1'b0, walk_hop_q});
-  assign hop_size = ctrl.hop_ids[walk_hop_q-1'b1];
-  assign walk_more = hop_known ? (walk_index_q < hop_size) : (walk_index_q < local_count_i);
-  assign walk_hop_end = hop_known && (walk_index_q == hop_size);
+  // been presented in full, then its final size. Register both a cycle late to
+  // keep the inputs off the list request. A late count is never above the real
+  // one, and the limit is used only once it belongs to the walk's current hop.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || ctrl.start || halt) begin
+      limit_hop_q <= '0;
+    end else begin
+      limit_hop_q <= walk_hop_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    hop_known_q <= (ctrl.hops_done >= {1'b0, walk_hop_q});
+    hop_size_q  <= ctrl.hop_ids[walk_hop_q-1'b1];
+    count_q     <= local_count_i;
+  end
+
+  assign limit_valid = (limit_hop_q == walk_hop_q);
+  assign walk_more = limit_valid
+      && (hop_known_q ? (walk_index_q < hop_size_q) : (walk_index_q < count_q));
+  assign walk_hop_end = limit_valid && hop_known_q && (walk_index_q == hop_size_q);
 
   // Read the vertex list while a slot and room for the read are free
   assign list_pending = 2'(list_valid_q[0]) + 2'(list_valid_q[1]);
@@ -347,6 +400,14 @@ module gna_subgraph_walk
       .count_o(request_count)
   );
 
+  // Take the array bases at start, to keep the configuration off the address adds
+  always_ff @(posedge clk_i) begin
+    if (ctrl.start) begin
+      seed_base_q    <= ctrl.cfg.seed_list_addr[AddrWidth-1:LineOffsetWidth];
+      row_ptr_base_q <= ctrl.cfg.row_ptr_addr[AddrWidth-1:LineOffsetWidth];
+    end
+  end
+
   // Load the read request register, seed bursts first
   assign req_load = (!req_valid_q || rd.req_ready) && live && (seed_issue || !request_empty);
   assign request_pop = req_load && !seed_issue;
@@ -364,16 +425,12 @@ module gna_subgraph_walk
   always_ff @(posedge clk_i) begin
     if (req_load) begin
       if (seed_issue) begin
-        req_addr_q <= {
-          line_t'(ctrl.cfg.seed_list_addr[AddrWidth-1:LineOffsetWidth]) + line_t'(seed_issue_q),
-          LineOffsetWidth'(0)
-        };
+        req_addr_q <= {seed_base_q + line_t'(seed_issue_q), LineOffsetWidth'(0)};
         req_beats_m1_q <= ReqBeatsWidth'(seed_beats - 1'b1);
         req_tag_q <= read_tag_t'(seed_issue_q);
       end else begin
         req_addr_q <= {
-          line_t'(ctrl.cfg.row_ptr_addr[AddrWidth-1:LineOffsetWidth])
-                       + line_t'(request_head.vertex[GlobalIdWidth-1:WordIndexWidth]),
+          row_ptr_base_q + line_t'(request_head.vertex[GlobalIdWidth-1:WordIndexWidth]),
           LineOffsetWidth'(0)
         };
         req_beats_m1_q <= ReqBeatsWidth'(request_head.vertex[WordIndexWidth-1:0] == '1);
