@@ -490,12 +490,14 @@ module gna_subgraph_walk_tb;
     ctrl_bus.cfg.seed_count <= SeedCountWidth'(batch.seeds);
     ctrl_bus.cfg.seed_list_addr <= SeedRegion + addr_t'(rp_salt[11:0]) * 256;
     ctrl_bus.cfg.row_ptr_addr <= RowPtrRegion;
+    // A stop may still be asserted in the start cycle
     ctrl_bus.start <= 1'b1;
-    ctrl_bus.stop <= 1'b0;
+    if (chance(50)) ctrl_bus.stop <= 1'b0;
     running = 1;
     started = cycle;
     @(posedge clk);
     ctrl_bus.start <= 1'b0;
+    ctrl_bus.stop  <= 1'b0;
     @(posedge clk);
 
     // Wait for the walk to finish or drain
