@@ -19,6 +19,8 @@ rtl/lib/gna_fifo.sv
 rtl/lib/gna_clock_gate.sv
 rtl/lib/gna_reset_sync.sv
 rtl/lib/gna_ctrl_pipe.sv
+rtl/lib/gna_mulhi.sv
+rtl/lib/gna_sampler.sv
 rtl/cmd/gna_cmd_decode.sv
 rtl/cmd/gna_cmd_counters.sv
 rtl/cmd/gna_cmd.sv

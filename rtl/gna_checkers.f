@@ -1,6 +1,7 @@
 rtl/lib/gna_fifo_checker.sv
 rtl/lib/gna_fifo_ram_checker.sv
 rtl/lib/gna_ram_1r1w_checker.sv
+rtl/lib/gna_sampler_checker.sv
 rtl/mem/gna_mem_checker.sv
 rtl/edge/gna_edge_slots_checker.sv
 rtl/edge/gna_edge_bitmap_checker.sv

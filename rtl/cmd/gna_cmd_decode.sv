@@ -17,6 +17,7 @@ module gna_cmd_decode
     output pass_cfg_t                               aggregate_cfg_o
 );
 
+  localparam logic [DegreeWidth-1:0] MaxLimit = DegreeWidth'(MaxSample);
   localparam logic [DegreeWidth-1:0] MaxThreshold = DegreeWidth'(MaxSample);
   localparam logic [31:0] MaxVertices = 32'h0100_0000;
 
@@ -142,21 +143,9 @@ module gna_cmd_decode
   // Row geometry
   logic [BlockCountWidth-1:0] in_blocks;
   logic [BlockCountWidth-1:0] out_blocks;
-  logic [2:0] sample_log2;
 
   assign in_blocks  = row_blocks(d_in);
   assign out_blocks = row_blocks(d_out);
-
-  always_comb begin
-    unique case (sample_limit)
-      6'd2: sample_log2 = 3'd1;
-      6'd4: sample_log2 = 3'd2;
-      6'd8: sample_log2 = 3'd3;
-      6'd16: sample_log2 = 3'd4;
-      6'd32: sample_log2 = 3'd5;
-      default: sample_log2 = 3'd0;
-    endcase
-  end
 
   // Validation, first stage: field checks
   logic bad_dims;
@@ -179,7 +168,7 @@ module gna_cmd_decode
     bad_dims = (d_in_field[3:0] != 4'd0) || (d_in_field < 16'd16) || (d_in_field > 16'd4096)
         || (d_out_field[3:0] != 4'd0) || (d_out_field < 16'd16) || (d_out_field > 16'd1024);
 
-    bad_sample = (sample_limit != 6'd1 && sample_log2 == 3'd0) || (threshold > MaxThreshold);
+    bad_sample = (sample_limit == '0) || (sample_limit > MaxLimit) || (threshold > MaxThreshold);
 
     bad_interval = (dst_count == '0) || (vertex_count > MaxVertices)
         || (dst_end > {1'b0, vertex_count});
@@ -245,7 +234,6 @@ module gna_cmd_decode
     main_cfg_o.concentrated_only = concentrated_only;
     main_cfg_o.threshold = threshold;
     main_cfg_o.sample_limit = sample_limit;
-    main_cfg_o.sample_log2 = sample_log2;
     main_cfg_o.seed = seed;
     main_cfg_o.agg_scale = agg_scale;
     main_cfg_o.agg_shift = agg_shift;

@@ -1,5 +1,3 @@
-rtl/edge/gna_edge_mulhi.sv
-rtl/edge/gna_edge_sampler.sv
 rtl/edge/gna_edge_slots.sv
 rtl/edge/gna_edge_rowptr.sv
 rtl/edge/gna_edge_stream.sv

@@ -305,11 +305,11 @@ module gna_edge
       .busy_o         (row_busy)
   );
 
-  gna_edge_sampler u_sampler (
+  gna_sampler u_sampler (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clear_i        (clear),
-      .sample_log2_i  (cfg.sample_log2),
+      .sample_limit_i (cfg.sample_limit),
       .seed_i         (cfg.seed),
       .vertex_valid_i (vertex_valid),
       .vertex_ready_o (vertex_ready),

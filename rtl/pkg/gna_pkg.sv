@@ -157,7 +157,6 @@ package gna_pkg;
     logic                       concentrated_only;
     logic [DegreeWidth-1:0]     threshold;
     logic [DegreeWidth-1:0]     sample_limit;
-    logic [2:0]                 sample_log2;
     logic [31:0]                seed;
     logic [ScaleWidth-1:0]      agg_scale;
     logic [ShiftWidth-1:0]      agg_shift;

@@ -1,6 +1,6 @@
-// Sampler scaling multiply, upper half of a 32x32 product
+// Upper half of a 32x32 product
 
-module gna_edge_mulhi (
+module gna_mulhi (
     input  logic        clk_i,
     input  logic        enable_i,
     input  logic [31:0] a_i,
