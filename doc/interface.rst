@@ -561,7 +561,7 @@ when any of the following holds:
 * AGG_OP is 3;
 * D_IN is not a multiple of 16 in 16 to 4,096, or D_OUT is not a multiple of
   16 in 16 to 1,024;
-* SAMPLE_LIMIT is not 1, 2, 4, 8, 16 or 32, or THRESHOLD is above 32;
+* SAMPLE_LIMIT is 0 or above 32, or THRESHOLD is above 32;
 * DST_COUNT is 0, VERTEX_COUNT is above 2\ :sup:`24`, or DST_FIRST +
   DST_COUNT is above VERTEX_COUNT;
 * in a combine-first job, SRC_COUNT is 0 or SRC_FIRST + SRC_COUNT is above
@@ -662,12 +662,13 @@ Sampling
 ~~~~~~~~
 
 For destination vertex v the degree is deg = RP[v + 1] - RP[v], and K =
-SAMPLE_LIMIT = 2\ :sup:`k`. When deg <= K every edge is sampled, and the
-sampled degree is n = deg. Otherwise the edge list is divided into K strata,
-one edge is taken from each, and n = K. Stratum s (0 to K - 1) covers positions
-lo(s) to lo(s + 1) - 1 of the vertex's list, with lo(s) = floor(s deg /
-2\ :sup:`k`). The edge taken is at position RP[v] + lo(s) + floor(h len /
-2\ :sup:`32`), where len = lo(s + 1) - lo(s) and h = hash(v, s, SEED).
+SAMPLE_LIMIT, any value from 1 to 32. When deg <= K every edge is sampled, and
+the sampled degree is n = deg. Otherwise the edge list is divided into K
+strata, one edge is taken from each, and n = K. Stratum s (0 to K - 1) covers
+positions lo(s) to lo(s + 1) - 1 of the vertex's list, with lo(s) = floor(s
+deg / K) exactly, so every stratum holds at least one edge. The edge taken is
+at position RP[v] + lo(s) + floor(h len / 2\ :sup:`32`), where len =
+lo(s + 1) - lo(s) and h = hash(v, s, SEED).
 
 The hash works on two 32-bit words, all additions modulo 2\ :sup:`32`:
 

@@ -349,7 +349,7 @@ class Descriptor:
             self.agg_op == 3,
             self.d_in % 16 != 0 or not 16 <= self.d_in <= 4096,
             self.d_out % 16 != 0 or not 16 <= self.d_out <= 1024,
-            self.sample_limit not in (1, 2, 4, 8, 16, 32),
+            not 1 <= self.sample_limit <= 32,
             self.threshold > 32,
             self.dst_count == 0,
             self.vertex_count > MAX_VERTEX_COUNT,

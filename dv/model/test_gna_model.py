@@ -66,11 +66,10 @@ def ref_sample(v, row_ptr, limit, seed):
     start, degree = int(row_ptr[v]), int(row_ptr[v + 1] - row_ptr[v])
     if degree <= limit:
         return list(range(start, start + degree))
-    k = {1: 0, 2: 1, 4: 2, 8: 3, 16: 4, 32: 5}[limit]
     positions = []
     for s in range(limit):
-        lo = (s * degree) // (1 << k)
-        hi = ((s + 1) * degree) // (1 << k)
+        lo = (s * degree) // limit
+        hi = ((s + 1) * degree) // limit
         h = ref_hash(v, s, seed)
         positions.append(start + lo + (h * (hi - lo)) // (1 << 32))
     return positions
@@ -203,9 +202,10 @@ def check_sampler():
     for _ in range(3000):
         v, s, seed = rng.randrange(1 << 32), rng.randrange(32), rng.randrange(1 << 32)
         assert int(gm.arx_hash(v, s, seed)) == ref_hash(v, s, seed)
-    for _ in range(400):
-        limit = rng.choice([1, 2, 4, 8, 16, 32])
-        degree = rng.choice([0, 1, limit - 1, limit, limit + 1, 3 * limit, rng.randrange(2000)])
+    for _ in range(1200):
+        limit = rng.randrange(1, 33)
+        degree = rng.choice([0, 1, limit - 1, limit, limit + 1, 2 * limit - 1, 2 * limit,
+                             3 * limit, rng.randrange(2000), (1 << 32) - 1 - rng.randrange(64)])
         degree = max(degree, 0)
         start = rng.randrange(1 << 20)
         v, seed = rng.randrange(1 << 24), rng.randrange(1 << 32)
@@ -214,10 +214,14 @@ def check_sampler():
         assert positions == ref_sample(v, row_ptr, limit, seed)
         assert len(positions) == min(degree, limit)
         if degree > limit:
-            k = limit.bit_length() - 1
             for s, e in enumerate(positions):
-                assert (s * degree >> k) <= e - start < ((s + 1) * degree >> k)
-    print("sampler: hash and strata match the scalar rules")
+                assert s * degree // limit <= e - start < (s + 1) * degree // limit
+            # Check the shift of a power of two against the quotient
+            if limit & (limit - 1) == 0:
+                k = limit.bit_length() - 1
+                for s, e in enumerate(positions):
+                    assert (s * degree >> k) <= e - start < ((s + 1) * degree >> k)
+    print("sampler: hash and strata match the scalar rules for limits 1 to 32")
 
 
 def small_case(order, agg, self_en, weights, skip, relu, bitmap, seed, d=80, d_out=48,
@@ -248,7 +252,8 @@ def check_jobs_against_reference():
                 combos.append((order, agg, self_en, weights, skip, relu))
     with tempfile.TemporaryDirectory() as folder:
         for i, (order, agg, self_en, weights, skip, relu) in enumerate(combos):
-            case = small_case(order, agg, self_en, weights, skip, relu, True, 300 + i)
+            case = small_case(order, agg, self_en, weights, skip, relu, True, 300 + i,
+                              limit=(3, 4, 10, 25)[i % 4])
             builder = CaseBuilder(case, folder)
             builder.build()
             outputs, bitmaps, inter = ref_job(builder, "a")
@@ -356,7 +361,8 @@ def check_errors():
     with tempfile.TemporaryDirectory() as folder:
         base = small_case("aggregate_first", "sum", True, False, False, False, False, 9)
         # Invalid fields end with error 7 from the command unit
-        for fields in ({"d_in": 8}, {"d_out": 1040}, {"sample_limit": 3}, {"threshold": 33},
+        for fields in ({"d_in": 8}, {"d_out": 1040}, {"sample_limit": 0},
+                       {"sample_limit": 33}, {"sample_limit": 63}, {"threshold": 33},
                        {"dst_count": 0}, {"vertex_count": (1 << 24) + 1}, {"feat_stride": 32},
                        {"out_stride": 64 + 32}, {"weight_addr": 0x40000020},
                        {"row_ptr_addr": 0x40000002}, {"out_addr": 1 << 40},
