@@ -21,11 +21,13 @@ ci: lint elab-gates formal coverage mutants test
 
 # Testbench builds that slang reads besides the shipped design: the top-level
 # testbench and the unit testbenches as the simulator builds them
-SLANG_BENCHES := gna_tb gna_mem_tb gna_fifo_tb gna_simd_core_tb gna_subgraph_table_tb gna_subgraph_write_tb gna_gl
+SLANG_BENCHES := gna_tb gna_mem_tb gna_fifo_tb gna_simd_core_tb gna_sampler_tb gna_subgraph_table_tb \
+  gna_subgraph_write_tb gna_gl
 slang_gna_tb := --top gna_tb -f $(RTL_F) -f $(CHECK_F) -f $(TB_F)
 slang_gna_mem_tb := --top gna_mem_tb -f dv/unit/mem/mem.f
 slang_gna_fifo_tb := --top gna_fifo_tb -f dv/unit/fifo/fifo.f
 slang_gna_simd_core_tb := --top gna_simd_core_tb -f dv/unit/simd/simd.f
+slang_gna_sampler_tb := --top gna_sampler_tb -f dv/unit/sampler/sampler.f
 slang_gna_subgraph_table_tb := --top gna_subgraph_table_tb -f dv/unit/subgraph_table/subgraph_table.f
 slang_gna_subgraph_write_tb := --top gna_subgraph_write_tb -f dv/unit/subgraph_write/subgraph_write.f
 
@@ -112,14 +114,15 @@ datasets: $(BUILD)/tb.f
 mutants: | $(BUILD)
 	SIM_CMD_FILELIST="$(SIM_CMD_FILELIST)" $(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants
 
-# Unit testbenches of the memory interface, the FIFO, the SIMD core and the
-# subgraph table and write unit, the core and the subgraph units both from
-# reset alone and from a random start state
+# Unit testbenches of the memory interface, the FIFO, the SIMD core, the
+# sampler and the subgraph table and write unit, all but the first two both
+# from reset alone and from a random start state
 UNIT_SEEDS ?= 1 2 3
 
 # Benches run from reset and from a random start state: top, file list and the
 # module that starts at random
 UNIT_RANDOM_BENCHES := gna_simd_core_tb:dv/unit/simd/simd.f:gna_simd_core \
+  gna_sampler_tb:dv/unit/sampler/sampler.f:gna_sampler \
   gna_subgraph_table_tb:dv/unit/subgraph_table/subgraph_table.f:gna_subgraph_table \
   gna_subgraph_write_tb:dv/unit/subgraph_write/subgraph_write.f:gna_subgraph_write
 
