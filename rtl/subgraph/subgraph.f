@@ -16,3 +16,10 @@ rtl/subgraph/gna_subgraph_stash.sv
 rtl/subgraph/gna_subgraph_table.sv
 rtl/subgraph/gna_subgraph_write_pack.sv
 rtl/subgraph/gna_subgraph_write.sv
+rtl/lib/gna_mulhi.sv
+rtl/lib/gna_sampler.sv
+rtl/subgraph/gna_subgraph_fetch_plan.sv
+rtl/subgraph/gna_subgraph_fetch_issue.sv
+rtl/subgraph/gna_subgraph_fetch_extract.sv
+rtl/subgraph/gna_subgraph_fetch_retire.sv
+rtl/subgraph/gna_subgraph_fetch.sv
