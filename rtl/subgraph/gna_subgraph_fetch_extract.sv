@@ -63,13 +63,22 @@ module gna_subgraph_fetch_extract
   logic [BurstBeatsWidth-1:0] beat_d;
   logic [EntryIndexWidth-1:0] entry_d;
   beat_t data_q;
+  beat_t data;
+  logic walking;
+  logic take;
   logic start;
   logic match;
   logic finish;
 
-  assign start  = (state_q == StateIdle) && block_valid_i && buffer_grant_i;
-  assign match  = (state_q == StateWalk) && (info_beat_i == beat_q);
+  // The beat is read from the buffer in the cycle it arrives and from the copy after
+  assign walking = (state_q == StateFill) || (state_q == StateWalk);
+  assign data = (state_q == StateFill) ? buffer_data_i : data_q;
+  assign match = walking && (info_beat_i == beat_q);
   assign finish = match && (entry_q == last_q);
+
+  // Take the next block when idle or in the cycle that ends the last one
+  assign take = (state_q == StateIdle) || finish;
+  assign start = take && block_valid_i && buffer_grant_i && !clear_i;
 
   // Step through the beats and entries of the block
   always_comb begin
@@ -80,44 +89,32 @@ module gna_subgraph_fetch_extract
     buffer_addr_o = {block_q, beat_q};
     info_re_o = 1'b0;
     info_addr_o = {slot_q, entry_q + 1'b1};
-    unique case (state_q)
-      StateIdle: begin
-        buffer_req_o  = block_valid_i;
-        buffer_addr_o = {block_i, BurstBeatsWidth'(0)};
-        info_addr_o   = {block_slot_i, block_first_i};
-        if (start) begin
-          info_re_o = 1'b1;
-          beat_d = '0;
-          entry_d = block_first_i;
-          state_d = StateFill;
-        end
+    if (take) begin
+      buffer_req_o = block_valid_i;
+      buffer_addr_o = {block_i, BurstBeatsWidth'(0)};
+      info_addr_o = {block_slot_i, block_first_i};
+      state_d = StateIdle;
+      if (start) begin
+        info_re_o = 1'b1;
+        beat_d = '0;
+        entry_d = block_first_i;
+        state_d = StateFill;
       end
-      StateFill: begin
-        state_d = StateWalk;
+    end else if (match) begin
+      info_re_o = 1'b1;
+      entry_d   = entry_q + 1'b1;
+      state_d   = StateWalk;
+    end else if (walking) begin
+      buffer_req_o = 1'b1;
+      buffer_addr_o = {block_q, info_beat_i};
+      beat_d = info_beat_i;
+      state_d = buffer_grant_i ? StateFill : StateLoad;
+    end else begin
+      buffer_req_o = 1'b1;
+      if (buffer_grant_i) begin
+        state_d = StateFill;
       end
-      StateWalk: begin
-        if (finish) begin
-          state_d = StateIdle;
-        end else if (match) begin
-          info_re_o = 1'b1;
-          entry_d   = entry_q + 1'b1;
-        end else begin
-          buffer_req_o = 1'b1;
-          buffer_addr_o = {block_q, info_beat_i};
-          beat_d = info_beat_i;
-          state_d = buffer_grant_i ? StateFill : StateLoad;
-        end
-      end
-      StateLoad: begin
-        buffer_req_o = 1'b1;
-        if (buffer_grant_i) begin
-          state_d = StateFill;
-        end
-      end
-      default: begin
-        state_d = StateIdle;
-      end
-    endcase
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -141,12 +138,12 @@ module gna_subgraph_fetch_extract
     end
   end
 
-  assign block_pop_o = start && !clear_i;
+  assign block_pop_o = start;
 
   // Write the entry's value
   assign record_we_o = match && !clear_i;
   assign record_addr_o = {slot_q, entry_q};
-  assign record_data_o = data_q[info_offset_i*ValueWidth+:ValueWidth];
+  assign record_data_o = data[info_offset_i*ValueWidth+:ValueWidth];
 
   assign done_o = finish && !clear_i;
   assign done_slot_o = slot_q;
