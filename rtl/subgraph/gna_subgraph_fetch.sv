@@ -29,6 +29,7 @@ module gna_subgraph_fetch
   localparam int unsigned WeightOffsetWidth = $clog2(BeatWidth / 8);
   localparam int unsigned IndexInfoWidth = BurstBeatsWidth + IndexOffsetWidth;
   localparam int unsigned WeightInfoWidth = BurstBeatsWidth + WeightOffsetWidth;
+  localparam int unsigned HalfWidth = 16;
   localparam int unsigned InDepth = 2;
   localparam int unsigned SideDepth = 16;
   localparam int unsigned RowDepth = 32;
@@ -44,7 +45,9 @@ module gna_subgraph_fetch
     logic [31:0]              vertex;
     logic [PositionWidth-1:0] position;
     logic [31:0]              rp_lo;
-    logic [32:0]              difference;
+    logic [HalfWidth:0]       high_borrow;
+    logic [HalfWidth:0]       high_clear;
+    logic [HalfWidth:0]       low;
   } front_t;
 
   typedef struct packed {
@@ -76,6 +79,8 @@ module gna_subgraph_fetch
 
   // Intake
   front_t front_item;
+  logic [3*HalfWidth+2:0] differences;
+  logic [32:0] difference;
   front_t in_item;
   logic in_full;
   logic in_empty;
@@ -186,25 +191,31 @@ module gna_subgraph_fetch
   assign stop = ctrl.stop;
   assign unused_test_mode = ctrl.test_mode;
 
-  // Subtract the halves apart and pick the upper difference by the lower borrow, since a
-  // 32-bit subtract as one ripple chain does not fit behind the port's input delay
-  function automatic logic [32:0] subtract_split(input logic [31:0] a, input logic [31:0] b);
-    logic [16:0] low;
-    logic [16:0] high_borrow;
-    logic [16:0] high_clear;
-    low = {1'b0, a[15:0]} - {1'b0, b[15:0]};
-    high_clear = {1'b0, a[31:16]} - {1'b0, b[31:16]};
-    high_borrow = {1'b0, a[31:16]} - {1'b0, b[31:16]} - 17'd1;
-    return {low[16] ? high_borrow : high_clear, low[15:0]};
+  // Subtract the halves apart, with both upper differences, and pick one by the lower
+  // borrow only after the queue. A 32-bit subtract as one ripple chain does not fit
+  // behind the port's input delay.
+  function automatic logic [3*HalfWidth+2:0] subtract_halves(input logic [31:0] a,
+                                                             input logic [31:0] b);
+    logic [HalfWidth:0] low;
+    logic [HalfWidth:0] high_borrow;
+    logic [HalfWidth:0] high_clear;
+    low = {1'b0, a[HalfWidth-1:0]} - {1'b0, b[HalfWidth-1:0]};
+    high_clear = {1'b0, a[31:HalfWidth]} - {1'b0, b[31:HalfWidth]};
+    high_borrow = {1'b0, a[31:HalfWidth]} + {1'b1, ~b[31:HalfWidth]};
+    return {high_borrow, high_clear, low};
   endfunction
 
   // Find the degree as each frontier item arrives
+  assign differences = subtract_halves(front.rp_hi, front.rp_lo);
+
   assign front_item = '{
           hop: front.hop,
           vertex: front.vertex,
           position: front.position,
           rp_lo: front.rp_lo,
-          difference: subtract_split(front.rp_hi, front.rp_lo)
+          high_borrow: differences[3*HalfWidth+2-:HalfWidth+1],
+          high_clear: differences[2*HalfWidth+1-:HalfWidth+1],
+          low: differences[HalfWidth:0]
       };
 
   assign front.ready = !in_full;
@@ -226,28 +237,33 @@ module gna_subgraph_fetch
   );
 
   // Classify the next item
+  assign difference = {
+    in_item.low[HalfWidth] ? in_item.high_borrow : in_item.high_clear, in_item.low[HalfWidth-1:0]
+  };
+
   always_comb begin
     vertex_item = '{
         kind: KindEmpty,
         hop: in_item.hop,
         vertex: in_item.vertex,
         base: in_item.rp_lo,
-        degree: in_item.difference[31:0],
+        degree: difference[31:0],
         position: in_item.rp_lo
     };
     if (in_item.hop == '0) begin
       vertex_item.kind = KindSeed;
       vertex_item.degree = '0;
       vertex_item.position = in_item.position;
-    end else if (in_item.difference[32]) begin
+    end else if (difference[32]) begin
       vertex_item.kind = KindRowPtr;
       vertex_item.degree = '0;
       vertex_item.position = in_item.vertex + 1'b1;
     end
   end
 
+  // A stop flushes the queue and the stage, so the pop need not wait for it
   assign vertex_load = !vertex_valid_q || dispatch;
-  assign in_pop = vertex_load && !in_empty && !stop;
+  assign in_pop = vertex_load && !in_empty;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || stop) begin
@@ -400,7 +416,8 @@ module gna_subgraph_fetch
   // Positions and the beat and offset of each entry, written as planned
   gna_ram_1r1w #(
       .Depth(RecordDepth),
-      .Width(32)
+      .Width(32),
+      .HoldRead(1'b0)
   ) u_positions (
       .clk_i  (clk_i),
       .we_i   (entry_we),
@@ -468,7 +485,8 @@ module gna_subgraph_fetch
   // written as each beat arrives
   gna_ram_1r1w #(
       .Depth(BufferDepth),
-      .Width(BeatWidth)
+      .Width(BeatWidth),
+      .HoldRead(1'b0)
   ) u_buffer (
       .clk_i  (clk_i),
       .we_i   (rd.rsp_valid),
@@ -554,7 +572,8 @@ module gna_subgraph_fetch
 
   gna_ram_1r1w #(
       .Depth(RecordDepth),
-      .Width(32)
+      .Width(32),
+      .HoldRead(1'b0)
   ) u_indices (
       .clk_i  (clk_i),
       .we_i   (record_we[0]),
@@ -567,7 +586,8 @@ module gna_subgraph_fetch
 
   gna_ram_1r1w #(
       .Depth(RecordDepth),
-      .Width(8)
+      .Width(8),
+      .HoldRead(1'b0)
   ) u_weights (
       .clk_i  (clk_i),
       .we_i   (record_we[1]),
