@@ -154,7 +154,8 @@ module gna_subgraph_fetch_retire
     end
   end
 
-  // Count the sampled edges of the hop against its capacity
+  // Count the sampled edges of the hop against its capacity. Every row moves the count's
+  // hop, so the seeds of a batch restart it even without the start.
   assign edge_index = (row_hop_q == edge_hop_q) ? edges_q : '0;
   always_comb begin
     capacity = '0;
@@ -169,8 +170,8 @@ module gna_subgraph_fetch_retire
     if (!rst_ni || clear_i || start_i) begin
       edges_q    <= '0;
       edge_hop_q <= '0;
-    end else if (go && is_record) begin
-      edges_q    <= edge_index + 1'b1;
+    end else if (go) begin
+      edges_q    <= edge_index + EdgeIndexWidth'(is_record);
       edge_hop_q <= row_hop_q;
     end
   end
