@@ -1,6 +1,7 @@
 rtl/pkg/gna_pkg.sv
 rtl/cmd/gna_cmd_regs_pkg.sv
 rtl/if/gna_ctrl_if.sv
+rtl/if/gna_mem_ctrl_if.sv
 rtl/if/gna_rd_if.sv
 rtl/if/gna_wr_if.sv
 rtl/if/gna_rec_if.sv

@@ -3,13 +3,13 @@
 module gna_mem_id_pool_formal
   import gna_pkg::*;
 (
-    input logic       clk_i,
-    input logic       rst_ni,
-    input mem_cfg_t   mem_cfg,
-    input logic       alloc_req,
-    input rd_client_e alloc_client,
-    input logic       release_req,
-    input logic [1:0] release_id
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic [3:0][MemQuotaWidth-1:0] quota,
+    input logic                          alloc_req,
+    input logic [1:0]                    alloc_client,
+    input logic                          release_req,
+    input logic [1:0]                    release_id
 );
 
   localparam int unsigned Ids = 4;
@@ -20,22 +20,23 @@ module gna_mem_id_pool_formal
   logic [2:0] outstanding;
   logic alloc;
   logic release_now;
-  rd_client_e release_client;
+  logic [1:0] release_client;
 
   // Shadow state: which IDs are in flight and for which client
   logic [Ids-1:0] in_flight_q;
-  rd_client_e owner_q[Ids];
+  logic [1:0] owner_q[Ids];
 
   assign alloc = alloc_req && avail && quota_ok[alloc_client];
   assign release_now = release_req && in_flight_q[release_id];
   assign release_client = owner_q[release_id];
 
   gna_mem_id_pool #(
-      .Ids(Ids)
+      .Ids       (Ids),
+      .NumClients(4)
   ) u_pool (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .mem_cfg_i       (mem_cfg),
+      .quota_i         (quota),
       .alloc_i         (alloc),
       .alloc_client_i  (alloc_client),
       .avail_o         (avail),

@@ -26,7 +26,7 @@ interface gna_ctrl_if;
   err_code_e        edge_err_code;
   addr_t            edge_err_addr;
 
-  // AXI error responses captured by gna_mem
+  // AXI error responses captured by gna_mem, carried by the top
   logic             mem_err_valid;
   err_code_e        mem_err_code;
   client_e          mem_err_client;
@@ -55,13 +55,6 @@ interface gna_ctrl_if;
       input comb_tile_done,
       input perf_lanes_active, perf_rd_beat, perf_rd_client, perf_wr_beat,
       input perf_array_en, perf_mac, perf_weight_wait, perf_win_hit, perf_win_miss
-  );
-
-  modport mem(
-      input cfg, mem_cfg, pass_start, stop, test_mode,
-      output mem_rd_idle, mem_wr_idle,
-      output mem_err_valid, mem_err_code, mem_err_client, mem_err_addr,
-      output perf_rd_beat, perf_rd_client, perf_wr_beat
   );
 
   modport edge_unit(

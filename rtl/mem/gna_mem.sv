@@ -2,58 +2,59 @@
 
 module gna_mem
   import gna_pkg::*;
-(
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-           gna_ctrl_if.mem                  ctrl,
-           gna_rd_if.mem                    desc_rd,
-           gna_rd_if.mem                    edge_rd,
-           gna_rd_if.mem                    gather_rd,
-           gna_rd_if.mem                    weight_rd,
-           gna_wr_if.mem                    status_wr,
-           gna_wr_if.mem                    back_wr,
-    output logic           [AxiIdWidth-1:0] m_axi_arid_o,
-    output addr_t                           m_axi_araddr_o,
-    output logic           [           7:0] m_axi_arlen_o,
-    output logic           [           2:0] m_axi_arsize_o,
-    output logic           [           1:0] m_axi_arburst_o,
-    output logic           [           3:0] m_axi_arcache_o,
-    output logic           [           2:0] m_axi_arprot_o,
-    output logic                            m_axi_arvalid_o,
-    input  logic                            m_axi_arready_i,
-    input  logic           [AxiIdWidth-1:0] m_axi_rid_i,
-    input  beat_t                           m_axi_rdata_i,
-    input  logic           [           1:0] m_axi_rresp_i,
-    input  logic                            m_axi_rlast_i,
-    input  logic                            m_axi_rvalid_i,
-    output logic                            m_axi_rready_o,
-    output logic           [AxiIdWidth-1:0] m_axi_awid_o,
-    output addr_t                           m_axi_awaddr_o,
-    output logic           [           7:0] m_axi_awlen_o,
-    output logic           [           2:0] m_axi_awsize_o,
-    output logic           [           1:0] m_axi_awburst_o,
-    output logic           [           3:0] m_axi_awcache_o,
-    output logic           [           2:0] m_axi_awprot_o,
-    output logic                            m_axi_awvalid_o,
-    input  logic                            m_axi_awready_i,
-    output beat_t                           m_axi_wdata_o,
-    output strb_t                           m_axi_wstrb_o,
-    output logic                            m_axi_wlast_o,
-    output logic                            m_axi_wvalid_o,
-    input  logic                            m_axi_wready_i,
-    input  logic           [AxiIdWidth-1:0] m_axi_bid_i,
-    input  logic           [           1:0] m_axi_bresp_i,
-    input  logic                            m_axi_bvalid_i,
-    output logic                            m_axi_bready_o
+#(
+    parameter int unsigned NumReaders = 4
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+           gna_mem_ctrl_if.mem                  ctrl,
+           gna_rd_if.mem                        rd             [NumReaders],
+           gna_wr_if.mem                        wr             [MemWriters],
+    output logic               [AxiIdWidth-1:0] m_axi_arid_o,
+    output addr_t                               m_axi_araddr_o,
+    output logic               [           7:0] m_axi_arlen_o,
+    output logic               [           2:0] m_axi_arsize_o,
+    output logic               [           1:0] m_axi_arburst_o,
+    output logic               [           3:0] m_axi_arcache_o,
+    output logic               [           2:0] m_axi_arprot_o,
+    output logic                                m_axi_arvalid_o,
+    input  logic                                m_axi_arready_i,
+    input  logic               [AxiIdWidth-1:0] m_axi_rid_i,
+    input  beat_t                               m_axi_rdata_i,
+    input  logic               [           1:0] m_axi_rresp_i,
+    input  logic                                m_axi_rlast_i,
+    input  logic                                m_axi_rvalid_i,
+    output logic                                m_axi_rready_o,
+    output logic               [AxiIdWidth-1:0] m_axi_awid_o,
+    output addr_t                               m_axi_awaddr_o,
+    output logic               [           7:0] m_axi_awlen_o,
+    output logic               [           2:0] m_axi_awsize_o,
+    output logic               [           1:0] m_axi_awburst_o,
+    output logic               [           3:0] m_axi_awcache_o,
+    output logic               [           2:0] m_axi_awprot_o,
+    output logic                                m_axi_awvalid_o,
+    input  logic                                m_axi_awready_i,
+    output beat_t                               m_axi_wdata_o,
+    output strb_t                               m_axi_wstrb_o,
+    output logic                                m_axi_wlast_o,
+    output logic                                m_axi_wvalid_o,
+    input  logic                                m_axi_wready_i,
+    input  logic               [AxiIdWidth-1:0] m_axi_bid_i,
+    input  logic               [           1:0] m_axi_bresp_i,
+    input  logic                                m_axi_bvalid_i,
+    output logic                                m_axi_bready_o
 );
 
   localparam int unsigned LineWidth = AddrWidth - $clog2(BeatBytes);
   localparam int unsigned OffsetWidth = $clog2(BeatBytes);
-  localparam int unsigned NumReaders = 4;
-  localparam int unsigned NumWriters = 2;
-  localparam int unsigned NumRequesters = 6;
-  localparam int unsigned ReqStatus = 4;
-  localparam int unsigned ReqBack = 5;
+  localparam int unsigned ReaderWidth = $clog2(NumReaders);
+  localparam int unsigned ReaderSlots = 1 << ReaderWidth;
+  localparam int unsigned NumWriters = MemWriters;
+  localparam int unsigned NumRequesters = NumReaders + NumWriters;
+  localparam int unsigned ReqStatus = NumReaders;
+  localparam int unsigned ReqBack = NumReaders + 1;
+  localparam int unsigned WriterStatus = 0;
+  localparam int unsigned WriterBack = 1;
   localparam int unsigned IdCountWidth = $clog2(NumReadIds + 1);
   localparam logic [2:0] BeatSize = 3'($clog2(BeatBytes));
   localparam logic [1:0] BurstIncr = 2'b01;
@@ -62,12 +63,7 @@ module gna_mem
   localparam int unsigned ErrQueueDepth = 4;
   localparam int unsigned HaltCountWidth = $clog2(MemHaltCycles + 1);
 
-  // Read clients as arrays
-  logic [NumReaders-1:0] rd_req_valid;
-  logic [NumReaders-1:0] rd_req_ready;
-  addr_t rd_req_addr[NumReaders];
-  logic [ReqBeatsWidth-1:0] rd_req_beats_m1[NumReaders];
-  read_tag_t rd_req_tag[NumReaders];
+  // Read clients
   logic [NumReaders-1:0] rd_rsp_valid;
   beat_t rd_rsp_data;
   read_tag_t rd_rsp_tag;
@@ -75,10 +71,10 @@ module gna_mem
   logic rd_rsp_err;
 
   logic [NumReaders-1:0] rd_piece_valid;
-  logic [LineWidth-1:0] rd_piece_line[NumReaders];
-  logic [ReqBeatsWidth-1:0] rd_piece_beats_m1[NumReaders];
-  logic [BeatIndexWidth-1:0] rd_piece_start[NumReaders];
-  read_tag_t rd_piece_tag[NumReaders];
+  logic [LineWidth-1:0] rd_piece_line[ReaderSlots];
+  logic [ReqBeatsWidth-1:0] rd_piece_beats_m1[ReaderSlots];
+  logic [BeatIndexWidth-1:0] rd_piece_start[ReaderSlots];
+  read_tag_t rd_piece_tag[ReaderSlots];
   logic [NumReaders-1:0] rd_piece_grant;
   logic [NumReaders-1:0] rd_queue_empty;
 
@@ -99,7 +95,7 @@ module gna_mem
   // Arbitration
   logic [NumRequesters-1:0] arb_want;
   logic [NumReaders-1:0] read_ok;
-  logic [1:0] read_pick;
+  logic [ReaderWidth-1:0] read_pick;
   logic [NumRequesters-1:0] arb_req;
   logic [ReqBeatsWidth-1:0] arb_beats_m1[NumRequesters];
   logic [NumRequesters-1:0] arb_grant;
@@ -113,13 +109,18 @@ module gna_mem
   logic [IdCountWidth-1:0] id_outstanding;
   logic id_release;
   logic [AxiIdWidth-1:0] id_release_id;
-  rd_client_e id_release_client;
+  logic [ReaderWidth-1:0] id_release_client;
   logic ar_grant;
-  rd_client_e ar_client;
+  logic [ReaderWidth-1:0] ar_client;
   logic rd_ctx_busy;
+  logic [IdCountWidth-1:0] ids_in_use_q;
+  logic rd_addr_valid_q;
+  logic [ReaderWidth-1:0] rd_addr_client_q;
+  logic unused_test_mode;
 
   // Address registers
-  logic [AxiIdWidth+LineWidth+ReqBeatsWidth-1:0] ar_payload;
+  logic [ReaderWidth+AxiIdWidth+LineWidth+ReqBeatsWidth-1:0] ar_payload;
+  logic [ReaderWidth-1:0] ar_issued_client;
   logic [LineWidth-1:0] ar_line;
   logic [ReqBeatsWidth-1:0] ar_beats_m1;
   logic [LineWidth+ReqBeatsWidth-1:0] aw_payload;
@@ -160,48 +161,7 @@ module gna_mem
 
   assign unused_bid = m_axi_bid_i;
 
-  // Gather the read client ports
-  assign rd_req_valid = {
-    weight_rd.req_valid, gather_rd.req_valid, edge_rd.req_valid, desc_rd.req_valid
-  };
-  assign rd_req_addr[RD_DESC] = desc_rd.req_addr;
-  assign rd_req_addr[RD_EDGE] = edge_rd.req_addr;
-  assign rd_req_addr[RD_GATHER] = gather_rd.req_addr;
-  assign rd_req_addr[RD_WEIGHT] = weight_rd.req_addr;
-  assign rd_req_beats_m1[RD_DESC] = desc_rd.req_beats_m1;
-  assign rd_req_beats_m1[RD_EDGE] = edge_rd.req_beats_m1;
-  assign rd_req_beats_m1[RD_GATHER] = gather_rd.req_beats_m1;
-  assign rd_req_beats_m1[RD_WEIGHT] = weight_rd.req_beats_m1;
-  assign rd_req_tag[RD_DESC] = desc_rd.req_tag;
-  assign rd_req_tag[RD_EDGE] = edge_rd.req_tag;
-  assign rd_req_tag[RD_GATHER] = gather_rd.req_tag;
-  assign rd_req_tag[RD_WEIGHT] = weight_rd.req_tag;
-
-  assign desc_rd.req_ready = rd_req_ready[RD_DESC];
-  assign edge_rd.req_ready = rd_req_ready[RD_EDGE];
-  assign gather_rd.req_ready = rd_req_ready[RD_GATHER];
-  assign weight_rd.req_ready = rd_req_ready[RD_WEIGHT];
-
-  assign desc_rd.rsp_valid = rd_rsp_valid[RD_DESC];
-  assign edge_rd.rsp_valid = rd_rsp_valid[RD_EDGE];
-  assign gather_rd.rsp_valid = rd_rsp_valid[RD_GATHER];
-  assign weight_rd.rsp_valid = rd_rsp_valid[RD_WEIGHT];
-  assign desc_rd.rsp_data = rd_rsp_data;
-  assign edge_rd.rsp_data = rd_rsp_data;
-  assign gather_rd.rsp_data = rd_rsp_data;
-  assign weight_rd.rsp_data = rd_rsp_data;
-  assign desc_rd.rsp_tag = rd_rsp_tag;
-  assign edge_rd.rsp_tag = rd_rsp_tag;
-  assign gather_rd.rsp_tag = rd_rsp_tag;
-  assign weight_rd.rsp_tag = rd_rsp_tag;
-  assign desc_rd.rsp_beat = rd_rsp_beat;
-  assign edge_rd.rsp_beat = rd_rsp_beat;
-  assign gather_rd.rsp_beat = rd_rsp_beat;
-  assign weight_rd.rsp_beat = rd_rsp_beat;
-  assign desc_rd.rsp_err = rd_rsp_err;
-  assign edge_rd.rsp_err = rd_rsp_err;
-  assign gather_rd.rsp_err = rd_rsp_err;
-  assign weight_rd.rsp_err = rd_rsp_err;
+  assign unused_test_mode = ctrl.test_mode;
 
   // Queue and split read requests
   for (genvar c = 0; c < NumReaders; c++) begin : g_rd_req
@@ -209,11 +169,11 @@ module gna_mem
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .flush_i         (ctrl.stop),
-        .req_valid_i     (rd_req_valid[c]),
-        .req_ready_o     (rd_req_ready[c]),
-        .req_addr_i      (rd_req_addr[c]),
-        .req_beats_m1_i  (rd_req_beats_m1[c]),
-        .req_tag_i       (rd_req_tag[c]),
+        .req_valid_i     (rd[c].req_valid),
+        .req_ready_o     (rd[c].req_ready),
+        .req_addr_i      (rd[c].req_addr),
+        .req_beats_m1_i  (rd[c].req_beats_m1),
+        .req_tag_i       (rd[c].req_tag),
         .piece_valid_o   (rd_piece_valid[c]),
         .piece_line_o    (rd_piece_line[c]),
         .piece_beats_m1_o(rd_piece_beats_m1[c]),
@@ -222,6 +182,20 @@ module gna_mem
         .piece_grant_i   (rd_piece_grant[c]),
         .empty_o         (rd_queue_empty[c])
     );
+
+    assign rd[c].rsp_valid = rd_rsp_valid[c];
+    assign rd[c].rsp_data  = rd_rsp_data;
+    assign rd[c].rsp_tag   = rd_rsp_tag;
+    assign rd[c].rsp_beat  = rd_rsp_beat;
+    assign rd[c].rsp_err   = rd_rsp_err;
+  end
+
+  // Pad the payloads to a power of two, so that no reader number reads past an end
+  for (genvar c = NumReaders; c < ReaderSlots; c++) begin : g_rd_pad
+    assign rd_piece_line[c] = '0;
+    assign rd_piece_beats_m1[c] = '0;
+    assign rd_piece_start[c] = '0;
+    assign rd_piece_tag[c] = '0;
   end
 
   // Buffer write bursts
@@ -232,25 +206,25 @@ module gna_mem
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .drop_i          (1'b0),
-      .req_valid_i     (status_wr.req_valid),
-      .req_ready_o     (status_wr.req_ready),
-      .req_addr_i      (status_wr.req_addr),
-      .req_beats_m1_i  (status_wr.req_beats_m1),
-      .data_valid_i    (status_wr.data_valid),
-      .data_ready_o    (status_wr.data_ready),
-      .data_i          (status_wr.data),
-      .strb_i          (status_wr.strb),
-      .data_last_i     (status_wr.data_last),
-      .piece_valid_o   (wr_piece_valid[WR_STATUS]),
-      .piece_line_o    (wr_piece_line[WR_STATUS]),
-      .piece_beats_m1_o(wr_piece_beats_m1[WR_STATUS]),
-      .piece_first_o   (wr_piece_first[WR_STATUS]),
-      .piece_last_o    (wr_piece_last[WR_STATUS]),
-      .piece_grant_i   (wr_piece_grant[WR_STATUS]),
-      .read_i          (wr_read[WR_STATUS]),
-      .read_data_o     (wr_read_data[WR_STATUS]),
-      .read_strb_o     (wr_read_strb[WR_STATUS]),
-      .idle_o          (wr_buf_idle[WR_STATUS])
+      .req_valid_i     (wr[WriterStatus].req_valid),
+      .req_ready_o     (wr[WriterStatus].req_ready),
+      .req_addr_i      (wr[WriterStatus].req_addr),
+      .req_beats_m1_i  (wr[WriterStatus].req_beats_m1),
+      .data_valid_i    (wr[WriterStatus].data_valid),
+      .data_ready_o    (wr[WriterStatus].data_ready),
+      .data_i          (wr[WriterStatus].data),
+      .strb_i          (wr[WriterStatus].strb),
+      .data_last_i     (wr[WriterStatus].data_last),
+      .piece_valid_o   (wr_piece_valid[WriterStatus]),
+      .piece_line_o    (wr_piece_line[WriterStatus]),
+      .piece_beats_m1_o(wr_piece_beats_m1[WriterStatus]),
+      .piece_first_o   (wr_piece_first[WriterStatus]),
+      .piece_last_o    (wr_piece_last[WriterStatus]),
+      .piece_grant_i   (wr_piece_grant[WriterStatus]),
+      .read_i          (wr_read[WriterStatus]),
+      .read_data_o     (wr_read_data[WriterStatus]),
+      .read_strb_o     (wr_read_strb[WriterStatus]),
+      .idle_o          (wr_buf_idle[WriterStatus])
   );
 
   gna_mem_wr_buf #(
@@ -260,25 +234,25 @@ module gna_mem
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .drop_i          (ctrl.stop),
-      .req_valid_i     (back_wr.req_valid),
-      .req_ready_o     (back_wr.req_ready),
-      .req_addr_i      (back_wr.req_addr),
-      .req_beats_m1_i  (back_wr.req_beats_m1),
-      .data_valid_i    (back_wr.data_valid),
-      .data_ready_o    (back_wr.data_ready),
-      .data_i          (back_wr.data),
-      .strb_i          (back_wr.strb),
-      .data_last_i     (back_wr.data_last),
-      .piece_valid_o   (wr_piece_valid[WR_BACK]),
-      .piece_line_o    (wr_piece_line[WR_BACK]),
-      .piece_beats_m1_o(wr_piece_beats_m1[WR_BACK]),
-      .piece_first_o   (wr_piece_first[WR_BACK]),
-      .piece_last_o    (wr_piece_last[WR_BACK]),
-      .piece_grant_i   (wr_piece_grant[WR_BACK]),
-      .read_i          (wr_read[WR_BACK]),
-      .read_data_o     (wr_read_data[WR_BACK]),
-      .read_strb_o     (wr_read_strb[WR_BACK]),
-      .idle_o          (wr_buf_idle[WR_BACK])
+      .req_valid_i     (wr[WriterBack].req_valid),
+      .req_ready_o     (wr[WriterBack].req_ready),
+      .req_addr_i      (wr[WriterBack].req_addr),
+      .req_beats_m1_i  (wr[WriterBack].req_beats_m1),
+      .data_valid_i    (wr[WriterBack].data_valid),
+      .data_ready_o    (wr[WriterBack].data_ready),
+      .data_i          (wr[WriterBack].data),
+      .strb_i          (wr[WriterBack].strb),
+      .data_last_i     (wr[WriterBack].data_last),
+      .piece_valid_o   (wr_piece_valid[WriterBack]),
+      .piece_line_o    (wr_piece_line[WriterBack]),
+      .piece_beats_m1_o(wr_piece_beats_m1[WriterBack]),
+      .piece_first_o   (wr_piece_first[WriterBack]),
+      .piece_last_o    (wr_piece_last[WriterBack]),
+      .piece_grant_i   (wr_piece_grant[WriterBack]),
+      .read_i          (wr_read[WriterBack]),
+      .read_data_o     (wr_read_data[WriterBack]),
+      .read_strb_o     (wr_read_strb[WriterBack]),
+      .idle_o          (wr_buf_idle[WriterBack])
   );
 
   // Offer pieces whose ID, quota and write queue room are free. Stop and the
@@ -291,12 +265,12 @@ module gna_mem
       arb_req[c] = read_ok[c];
       arb_beats_m1[c] = rd_piece_beats_m1[c];
     end
-    arb_want[ReqStatus] = wr_piece_valid[WR_STATUS];
-    arb_want[ReqBack] = wr_piece_valid[WR_BACK];
+    arb_want[ReqStatus] = wr_piece_valid[WriterStatus];
+    arb_want[ReqBack] = wr_piece_valid[WriterBack];
     arb_req[ReqStatus] = arb_want[ReqStatus] && aw_space;
     arb_req[ReqBack] = arb_want[ReqBack] && aw_space;
-    arb_beats_m1[ReqStatus] = wr_piece_beats_m1[WR_STATUS];
-    arb_beats_m1[ReqBack] = wr_piece_beats_m1[WR_BACK];
+    arb_beats_m1[ReqStatus] = wr_piece_beats_m1[WriterStatus];
+    arb_beats_m1[ReqBack] = wr_piece_beats_m1[WriterBack];
   end
 
   // Halt new addresses from the cycle an error response arrives until the
@@ -305,7 +279,7 @@ module gna_mem
   // only delays the next request.
   assign rd_error_now = m_axi_rvalid_i && m_axi_rready_o && m_axi_rresp_i[1];
   assign wr_error_now = m_axi_bvalid_i && m_axi_bready_o && m_axi_bresp_i[1];
-  assign issue_halt = ctrl.stop || (halt_count_q != '0) || rd_error_now || wr_error_now;
+  assign issue_halt   = ctrl.stop || (halt_count_q != '0) || rd_error_now || wr_error_now;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -317,10 +291,13 @@ module gna_mem
     end
   end
 
-  gna_mem_arb u_arb (
+  gna_mem_arb #(
+      .NumReaders(NumReaders)
+  ) u_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .mem_cfg_i  (ctrl.mem_cfg),
+      .rd_share_i (ctrl.rd_share),
+      .wr_share_i (ctrl.wr_share),
       .want_i     (arb_want),
       .read_ok_i  (read_ok),
       .read_pick_o(read_pick),
@@ -338,14 +315,16 @@ module gna_mem
   assign aw_grant = |wr_piece_grant;
 
   // Select address payloads without the channel ready, which arrives late
-  assign ar_client = rd_client_e'(read_pick);
+  assign ar_client = read_pick;
   assign aw_client = arb_want[ReqStatus] ? WR_STATUS : WR_BACK;
 
   // Allocate read IDs
-  gna_mem_id_pool u_id_pool (
+  gna_mem_id_pool #(
+      .NumClients(NumReaders)
+  ) u_id_pool (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .mem_cfg_i       (ctrl.mem_cfg),
+      .quota_i         (ctrl.rd_quota),
       .alloc_i         (ar_grant),
       .alloc_client_i  (ar_client),
       .avail_o         (id_avail),
@@ -358,7 +337,9 @@ module gna_mem
   );
 
   // Track contexts and route read beats
-  gna_mem_rd_ctx u_rd_ctx (
+  gna_mem_rd_ctx #(
+      .NumClients(NumReaders)
+  ) u_rd_ctx (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .stop_i          (ctrl.stop),
@@ -386,13 +367,13 @@ module gna_mem
       .err_code_o      (rd_err_code),
       .err_client_o    (rd_err_client),
       .err_addr_o      (rd_err_addr),
-      .perf_valid_o    (ctrl.perf_rd_beat),
-      .perf_client_o   (ctrl.perf_rd_client),
+      .perf_valid_o    (ctrl.rd_beat_valid),
+      .perf_client_o   (ctrl.rd_beat_client),
       .busy_o          (rd_ctx_busy)
   );
 
   // Register the read address
-  assign ar_payload = {id_alloc, rd_piece_line[ar_client], rd_piece_beats_m1[ar_client]};
+  assign ar_payload = {ar_client, id_alloc, rd_piece_line[ar_client], rd_piece_beats_m1[ar_client]};
 
   gna_mem_addr_reg #(
       .Width($bits(ar_payload))
@@ -403,16 +384,46 @@ module gna_mem
       .data_i (ar_payload),
       .open_o (ar_open),
       .valid_o(m_axi_arvalid_o),
-      .data_o ({m_axi_arid_o, ar_line, ar_beats_m1}),
+      .data_o ({ar_issued_client, m_axi_arid_o, ar_line, ar_beats_m1}),
       .ready_i(m_axi_arready_i)
   );
 
-  assign m_axi_araddr_o = {ar_line, {OffsetWidth{1'b0}}};
-  assign m_axi_arlen_o = 8'(ar_beats_m1);
-  assign m_axi_arsize_o = BeatSize;
+  assign m_axi_araddr_o  = {ar_line, {OffsetWidth{1'b0}}};
+  assign m_axi_arlen_o   = 8'(ar_beats_m1);
+  assign m_axi_arsize_o  = BeatSize;
   assign m_axi_arburst_o = BurstIncr;
   assign m_axi_arcache_o = '0;
-  assign m_axi_arprot_o = '0;
+  assign m_axi_arprot_o  = '0;
+
+  // Count read IDs in use from the cycle after the AR transfer through the
+  // cycle of the last R beat
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ids_in_use_q <= '0;
+    end else begin
+      ids_in_use_q <= ids_in_use_q + IdCountWidth'(m_axi_arvalid_o && m_axi_arready_i)
+          - IdCountWidth'(m_axi_rvalid_i && m_axi_rready_o && m_axi_rlast_i);
+    end
+  end
+
+  // Report each AR transfer a cycle later with its reader
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rd_addr_valid_q <= 1'b0;
+    end else begin
+      rd_addr_valid_q <= m_axi_arvalid_o && m_axi_arready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m_axi_arvalid_o && m_axi_arready_i) begin
+      rd_addr_client_q <= ar_issued_client;
+    end
+  end
+
+  assign ctrl.ids_in_use = ids_in_use_q;
+  assign ctrl.rd_addr_valid = rd_addr_valid_q;
+  assign ctrl.rd_addr_client = rd_addr_client_q;
 
   // Register the write address
   assign aw_payload = {wr_piece_line[aw_client], wr_piece_beats_m1[aw_client]};
@@ -466,7 +477,7 @@ module gna_mem
       .err_code_o   (wr_err_code),
       .err_client_o (wr_err_client),
       .err_addr_o   (wr_err_addr),
-      .perf_beat_o  (ctrl.perf_wr_beat),
+      .perf_beat_o  (ctrl.wr_beat_valid),
       .idle_o       (wr_chan_idle)
   );
 
@@ -476,20 +487,20 @@ module gna_mem
     if (!rst_ni) begin
       status_rsp_valid_q <= 1'b0;
     end else begin
-      status_rsp_valid_q <= wr_rsp_valid[WR_STATUS];
+      status_rsp_valid_q <= wr_rsp_valid[WriterStatus];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (wr_rsp_valid[WR_STATUS]) begin
+    if (wr_rsp_valid[WriterStatus]) begin
       status_rsp_err_q <= wr_rsp_err;
     end
   end
 
-  assign status_wr.rsp_valid = status_rsp_valid_q;
-  assign status_wr.rsp_err = status_rsp_err_q;
-  assign back_wr.rsp_valid = wr_rsp_valid[WR_BACK];
-  assign back_wr.rsp_err = wr_rsp_err;
+  assign wr[WriterStatus].rsp_valid = status_rsp_valid_q;
+  assign wr[WriterStatus].rsp_err = status_rsp_err_q;
+  assign wr[WriterBack].rsp_valid = wr_rsp_valid[WriterBack];
+  assign wr[WriterBack].rsp_err = wr_rsp_err;
 
   // Delay write errors by one cycle, so that a read error and a write error taken at
   // the ports in one cycle reach the command unit together and the read error wins
@@ -512,7 +523,7 @@ module gna_mem
   // Report errors. Write errors wait in a queue behind read errors, and one that
   // finds the queue full is dropped, which only loses a later error of the job.
   assign held_err_push = wr_err_valid_q && (rd_err_valid || !held_err_empty) && !held_err_full;
-  assign held_err_pop = !rd_err_valid && !held_err_empty;
+  assign held_err_pop  = !rd_err_valid && !held_err_empty;
 
   gna_fifo #(
       .Width($bits(wr_err_entry)),
@@ -530,20 +541,24 @@ module gna_mem
       .count_o(unused_held_err_count)
   );
 
+  // A read error carries the tag of its read, which the response beat of the
+  // same cycle holds
   always_comb begin
-    ctrl.mem_err_valid = rd_err_valid || wr_err_valid_q || !held_err_empty;
-    {ctrl.mem_err_code, ctrl.mem_err_client, ctrl.mem_err_addr} = wr_err_entry_q;
+    ctrl.err_valid = rd_err_valid || wr_err_valid_q || !held_err_empty;
+    {ctrl.err_code, ctrl.err_client, ctrl.err_addr} = wr_err_entry_q;
+    ctrl.err_tag = '0;
     if (rd_err_valid) begin
-      ctrl.mem_err_code   = rd_err_code;
-      ctrl.mem_err_client = rd_err_client;
-      ctrl.mem_err_addr   = rd_err_addr;
+      ctrl.err_code   = rd_err_code;
+      ctrl.err_client = rd_err_client;
+      ctrl.err_addr   = rd_err_addr;
+      ctrl.err_tag    = rd_rsp_tag;
     end else if (!held_err_empty) begin
-      {ctrl.mem_err_code, ctrl.mem_err_client, ctrl.mem_err_addr} = held_err_entry;
+      {ctrl.err_code, ctrl.err_client, ctrl.err_addr} = held_err_entry;
     end
   end
 
   // Report idle
-  assign ctrl.mem_rd_idle = (&rd_queue_empty) && (id_outstanding == '0) && !rd_ctx_busy;
-  assign ctrl.mem_wr_idle = (&wr_buf_idle) && wr_chan_idle && !wr_err_valid_q && held_err_empty;
+  assign ctrl.rd_idle = (&rd_queue_empty) && (id_outstanding == '0) && !rd_ctx_busy;
+  assign ctrl.wr_idle = (&wr_buf_idle) && wr_chan_idle && !wr_err_valid_q && held_err_empty;
 
 endmodule

@@ -3,65 +3,69 @@
 module gna_mem_checker
   import gna_pkg::*;
 #(
+    parameter  int unsigned NumReaders   = 4,
     localparam int unsigned IdCountWidth = $clog2(NumReadIds + 1),
-    localparam int unsigned NumReaders   = 4,
-    localparam int unsigned NumWriters   = 2
+    localparam int unsigned NumWriters   = MemWriters,
+    localparam int unsigned ReaderWidth  = $clog2(NumReaders)
 ) (
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input logic                          stop,
-    input mem_cfg_t                      mem_cfg,
-    input logic                          ar_grant,
-    input logic                          aw_grant,
-    input logic                          ar_open,
-    input logic                          aw_open,
-    input rd_client_e                    ar_client,
-    input logic       [  AxiIdWidth-1:0] id_alloc,
-    input logic                          id_avail,
-    input logic                          id_release,
-    input logic       [  AxiIdWidth-1:0] id_release_id,
-    input rd_client_e                    id_release_client,
-    input logic       [IdCountWidth-1:0] id_outstanding,
-    input logic       [  NumWriters-1:0] wr_piece_grant,
-    input logic       [  NumWriters-1:0] wr_piece_valid,
-    input logic                          back_drop,
-    input logic                          status_complete,
-    input logic                          back_complete,
-    input logic                          b_taken,
-    input logic       [  NumReaders-1:0] rd_piece_grant,
-    input wr_client_e                    aw_client,
-    input logic                          b_expected,
-    input logic       [  AxiIdWidth-1:0] m_axi_arid_o,
-    input addr_t                         m_axi_araddr_o,
-    input logic       [             7:0] m_axi_arlen_o,
-    input logic                          m_axi_arvalid_o,
-    input logic                          m_axi_arready_i,
-    input logic       [  AxiIdWidth-1:0] m_axi_rid_i,
-    input logic                          m_axi_rvalid_i,
-    input logic                          m_axi_rready_o,
-    input addr_t                         m_axi_awaddr_o,
-    input logic       [             7:0] m_axi_awlen_o,
-    input logic                          m_axi_awvalid_o,
-    input logic                          m_axi_awready_i,
-    input beat_t                         m_axi_wdata_o,
-    input strb_t                         m_axi_wstrb_o,
-    input logic                          m_axi_wlast_o,
-    input logic                          m_axi_wvalid_o,
-    input logic                          m_axi_wready_i,
-    input logic                          m_axi_bready_o
+    input logic                                             clk_i,
+    input logic                                             rst_ni,
+    input logic                                             stop,
+    input logic       [  NumReaders-1:0][MemQuotaWidth-1:0] rd_quota,
+    input logic                                             ar_grant,
+    input logic                                             aw_grant,
+    input logic                                             ar_open,
+    input logic                                             aw_open,
+    input logic       [ ReaderWidth-1:0]                    ar_client,
+    input logic       [  AxiIdWidth-1:0]                    id_alloc,
+    input logic                                             id_avail,
+    input logic                                             id_release,
+    input logic       [  AxiIdWidth-1:0]                    id_release_id,
+    input logic       [ ReaderWidth-1:0]                    id_release_client,
+    input logic       [IdCountWidth-1:0]                    id_outstanding,
+    input logic       [IdCountWidth-1:0]                    ids_in_use,
+    input logic                                             rd_addr_valid,
+    input logic       [ ReaderWidth-1:0]                    rd_addr_client,
+    input logic       [  NumWriters-1:0]                    wr_piece_grant,
+    input logic       [  NumWriters-1:0]                    wr_piece_valid,
+    input logic                                             back_drop,
+    input logic                                             status_complete,
+    input logic                                             back_complete,
+    input logic                                             b_taken,
+    input logic       [  NumReaders-1:0]                    rd_piece_grant,
+    input wr_client_e                                       aw_client,
+    input logic                                             b_expected,
+    input logic       [  AxiIdWidth-1:0]                    m_axi_arid_o,
+    input addr_t                                            m_axi_araddr_o,
+    input logic       [             7:0]                    m_axi_arlen_o,
+    input logic                                             m_axi_arvalid_o,
+    input logic                                             m_axi_arready_i,
+    input logic       [  AxiIdWidth-1:0]                    m_axi_rid_i,
+    input logic                                             m_axi_rlast_i,
+    input logic                                             m_axi_rvalid_i,
+    input logic                                             m_axi_rready_o,
+    input addr_t                                            m_axi_awaddr_o,
+    input logic       [             7:0]                    m_axi_awlen_o,
+    input logic                                             m_axi_awvalid_o,
+    input logic                                             m_axi_awready_i,
+    input beat_t                                            m_axi_wdata_o,
+    input strb_t                                            m_axi_wstrb_o,
+    input logic                                             m_axi_wlast_o,
+    input logic                                             m_axi_wvalid_o,
+    input logic                                             m_axi_wready_i,
+    input logic                                             m_axi_bready_o
 );
 
   localparam int unsigned PageLineWidth = 12 - $clog2(BeatBytes);
 
   logic [NumReadIds-1:0] live_q;
   logic [IdCountWidth-1:0] live_count;
-  rd_client_e live_client_q[NumReadIds];
+  logic [ReaderWidth-1:0] live_client_q[NumReadIds];
   logic [IdCountWidth-1:0] client_count_q[NumReaders];
   logic [IdCountWidth-1:0] quota_eff[NumReaders];
-  logic [6:0] quota_edge_q;
-  logic [6:0] quota_gather_q;
-  logic [6:0] quota_weight_q;
-  logic [4*8-1:0] unused_shares;
+  logic [NumReaders-1:0][MemQuotaWidth-1:0] quota_q;
+  logic [NumReadIds-1:0] port_live_q;
+  logic [AxiIdWidth-1:0] ar_taken_id_q;
 
   // Shadow the IDs in flight
   always_ff @(posedge clk_i) begin
@@ -86,35 +90,48 @@ module gna_mem_checker
         client_count_q[c] <= '0;
       end else begin
         client_count_q[c] <= client_count_q[c]
-            + IdCountWidth'(ar_grant && (ar_client == rd_client_e'(c)))
-            - IdCountWidth'(id_release && (id_release_client == rd_client_e'(c)));
+            + IdCountWidth'(ar_grant && (ar_client == ReaderWidth'(c)))
+            - IdCountWidth'(id_release && (id_release_client == ReaderWidth'(c)));
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    quota_edge_q   <= mem_cfg.quota_edge;
-    quota_gather_q <= mem_cfg.quota_gather;
-    quota_weight_q <= mem_cfg.quota_weight;
+    quota_q <= rd_quota;
   end
 
-  assign unused_shares = {
-    mem_cfg.share_edge, mem_cfg.share_gather, mem_cfg.share_weight, mem_cfg.share_write
-  };
-
-  function automatic logic [IdCountWidth-1:0] clamp_quota(logic [6:0] quota);
+  function automatic logic [IdCountWidth-1:0] clamp_quota(logic [MemQuotaWidth-1:0] quota);
     if (quota == '0) begin
       return IdCountWidth'(1);
-    end else if (quota > 7'(NumReadIds)) begin
+    end else if (quota > MemQuotaWidth'(NumReadIds)) begin
       return IdCountWidth'(NumReadIds);
     end
-    return quota;
+    return IdCountWidth'(quota);
   endfunction
 
-  assign quota_eff[RD_DESC]   = IdCountWidth'(NumReadIds);
-  assign quota_eff[RD_EDGE]   = clamp_quota(quota_edge_q);
-  assign quota_eff[RD_GATHER] = clamp_quota(quota_gather_q);
-  assign quota_eff[RD_WEIGHT] = clamp_quota(quota_weight_q);
+  for (genvar c = 0; c < NumReaders; c++) begin : g_quota_eff
+    assign quota_eff[c] = clamp_quota(quota_q[c]);
+  end
+
+  // Shadow the IDs in use at the AXI ports, from the AR transfer to the last R beat
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      port_live_q <= '0;
+    end else begin
+      if (m_axi_rvalid_i && m_axi_rready_o && m_axi_rlast_i) begin
+        port_live_q[m_axi_rid_i] <= 1'b0;
+      end
+      if (m_axi_arvalid_o && m_axi_arready_i) begin
+        port_live_q[m_axi_arid_o] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m_axi_arvalid_o && m_axi_arready_i) begin
+      ar_taken_id_q <= m_axi_arid_o;
+    end
+  end
 
   // Read IDs, each written as one expression so that the proof tools take them too
   id_alloc_free :
@@ -142,9 +159,51 @@ module gna_mem_checker
   for (genvar c = 0; c < NumReaders; c++) begin : g_quota_check
     quota_respected :
     assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
-        !(ar_grant && (ar_client == rd_client_e'(c))) || (client_count_q[c] < quota_eff[c]))
+        !(ar_grant && (ar_client == ReaderWidth'(c))) || (client_count_q[c] < quota_eff[c]))
     else $error("gna_mem: read client %0d exceeds its ID quota", c);
   end
+
+  if (NumReaders < (1 << ReaderWidth)) begin : g_client_range
+    ar_client_known :
+    assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
+        !ar_grant || (ar_client < ReaderWidth'(NumReaders)))
+    else $error("gna_mem: read granted to reader %0d, which does not exist", ar_client);
+  end
+
+  // Read ID use and address events reported to the command unit
+  ids_in_use_match :
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
+      ids_in_use == IdCountWidth'($countones(
+      port_live_q
+  )))
+  else
+    $error(
+        "gna_mem: %0d read IDs reported in use, %0d at the ports",
+        ids_in_use,
+        $countones(
+            port_live_q
+        )
+    );
+
+  ids_in_use_within :
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) ids_in_use <= id_outstanding)
+  else $error("gna_mem: more read IDs in use than allocated");
+
+  rd_addr_event :
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) rd_addr_valid == $past(
+      m_axi_arvalid_o && m_axi_arready_i
+  ))
+  else $error("gna_mem: read address event does not follow the AR transfer");
+
+  rd_addr_event_client :
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
+      !rd_addr_valid || (rd_addr_client == live_client_q[ar_taken_id_q]))
+  else
+    $error(
+        "gna_mem: read address event names reader %0d, not the owner of ID %0d",
+        rd_addr_client,
+        ar_taken_id_q
+    );
 
   // Address issue
   ar_payload_select :
@@ -252,11 +311,13 @@ module gna_mem_checker
 
 endmodule
 
-bind gna_mem gna_mem_checker u_checker (
+bind gna_mem gna_mem_checker #(
+    .NumReaders(NumReaders)
+) u_checker (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .stop             (ctrl.stop),
-    .mem_cfg          (ctrl.mem_cfg),
+    .rd_quota         (ctrl.rd_quota),
     .ar_grant         (ar_grant),
     .aw_grant         (aw_grant),
     .ar_open          (u_ar_reg.open_o),
@@ -268,6 +329,9 @@ bind gna_mem gna_mem_checker u_checker (
     .id_release_id    (id_release_id),
     .id_release_client(id_release_client),
     .id_outstanding   (id_outstanding),
+    .ids_in_use       (ctrl.ids_in_use),
+    .rd_addr_valid    (ctrl.rd_addr_valid),
+    .rd_addr_client   (ctrl.rd_addr_client),
     .wr_piece_grant   (wr_piece_grant),
     .wr_piece_valid   (wr_piece_valid),
     .back_drop        (ctrl.stop),
@@ -283,6 +347,7 @@ bind gna_mem gna_mem_checker u_checker (
     .m_axi_arvalid_o  (m_axi_arvalid_o),
     .m_axi_arready_i  (m_axi_arready_i),
     .m_axi_rid_i      (m_axi_rid_i),
+    .m_axi_rlast_i    (m_axi_rlast_i),
     .m_axi_rvalid_i   (m_axi_rvalid_i),
     .m_axi_rready_o   (m_axi_rready_o),
     .m_axi_awaddr_o   (m_axi_awaddr_o),

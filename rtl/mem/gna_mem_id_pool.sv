@@ -4,35 +4,35 @@ module gna_mem_id_pool
   import gna_pkg::*;
 #(
     parameter  int unsigned Ids          = NumReadIds,
+    parameter  int unsigned NumClients   = 4,
     localparam int unsigned IdWidth      = $clog2(Ids),
     localparam int unsigned IdCountWidth = $clog2(Ids + 1),
-    localparam int unsigned NumClients   = 4
+    localparam int unsigned ClientWidth  = $clog2(NumClients)
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  mem_cfg_t                      mem_cfg_i,
-    input  logic                          alloc_i,
-    input  rd_client_e                    alloc_client_i,
-    output logic                          avail_o,
-    output logic       [     IdWidth-1:0] alloc_id_o,
-    input  logic                          release_i,
-    input  logic       [     IdWidth-1:0] release_id_i,
-    input  rd_client_e                    release_client_i,
-    output logic       [  NumClients-1:0] quota_ok_o,
-    output logic       [IdCountWidth-1:0] outstanding_o
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic [  NumClients-1:0][MemQuotaWidth-1:0] quota_i,
+    input  logic                                       alloc_i,
+    input  logic [ ClientWidth-1:0]                    alloc_client_i,
+    output logic                                       avail_o,
+    output logic [     IdWidth-1:0]                    alloc_id_o,
+    input  logic                                       release_i,
+    input  logic [     IdWidth-1:0]                    release_id_i,
+    input  logic [ ClientWidth-1:0]                    release_client_i,
+    output logic [  NumClients-1:0]                    quota_ok_o,
+    output logic [IdCountWidth-1:0]                    outstanding_o
 );
 
   logic [IdCountWidth-1:0] fresh_q;
   logic [IdCountWidth-1:0] outstanding_q;
   logic [IdCountWidth-1:0] client_count_q[NumClients];
   logic [IdCountWidth-1:0] quota_q[NumClients];
-  logic [6:0] quota_cfg[NumClients];
+  logic [MemQuotaWidth-1:0] quota_cfg[NumClients];
   logic [IdWidth-1:0] free_head;
   logic fresh_left;
   logic free_empty;
   logic unused_free_full;
   logic [IdCountWidth-1:0] unused_free_count;
-  logic [4*8-1:0] unused_shares;
 
   // Hand out every ID once after reset, then recycle released ones
   assign fresh_left = (fresh_q != IdCountWidth'(Ids));
@@ -76,21 +76,14 @@ module gna_mem_id_pool
 
   assign outstanding_o = outstanding_q;
 
-  assign unused_shares = {
-    mem_cfg_i.share_edge, mem_cfg_i.share_gather, mem_cfg_i.share_weight, mem_cfg_i.share_write
-  };
-
   // Clamp the programmed quotas to 1..Ids
   always_comb begin
-    quota_cfg[RD_DESC]   = 7'(Ids);
-    quota_cfg[RD_EDGE]   = mem_cfg_i.quota_edge;
-    quota_cfg[RD_GATHER] = mem_cfg_i.quota_gather;
-    quota_cfg[RD_WEIGHT] = mem_cfg_i.quota_weight;
     for (int c = 0; c < NumClients; c++) begin
+      quota_cfg[c] = quota_i[c];
       if (quota_cfg[c] == '0) begin
-        quota_cfg[c] = 7'd1;
-      end else if (quota_cfg[c] > 7'(Ids)) begin
-        quota_cfg[c] = 7'(Ids);
+        quota_cfg[c] = MemQuotaWidth'(1);
+      end else if (quota_cfg[c] > MemQuotaWidth'(Ids)) begin
+        quota_cfg[c] = MemQuotaWidth'(Ids);
       end
     end
   end
@@ -100,8 +93,8 @@ module gna_mem_id_pool
     logic take;
     logic give;
 
-    assign take = alloc_i && (alloc_client_i == rd_client_e'(c));
-    assign give = release_i && (release_client_i == rd_client_e'(c));
+    assign take = alloc_i && (alloc_client_i == ClientWidth'(c));
+    assign give = release_i && (release_client_i == ClientWidth'(c));
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin

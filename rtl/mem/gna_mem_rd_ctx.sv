@@ -3,39 +3,40 @@
 module gna_mem_rd_ctx
   import gna_pkg::*;
 #(
-    localparam int unsigned LineWidth  = AddrWidth - $clog2(BeatBytes),
-    localparam int unsigned NumClients = 4
+    parameter  int unsigned NumClients  = 4,
+    localparam int unsigned LineWidth   = AddrWidth - $clog2(BeatBytes),
+    localparam int unsigned ClientWidth = $clog2(NumClients)
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            stop_i,
-    input  logic                            alloc_i,
-    input  logic       [    AxiIdWidth-1:0] alloc_id_i,
-    input  rd_client_e                      alloc_client_i,
-    input  read_tag_t                       alloc_tag_i,
-    input  logic       [BeatIndexWidth-1:0] alloc_start_i,
-    input  logic       [     LineWidth-1:0] alloc_line_i,
-    input  logic       [    AxiIdWidth-1:0] rid_i,
-    input  beat_t                           rdata_i,
-    input  logic       [               1:0] rresp_i,
-    input  logic                            rlast_i,
-    input  logic                            rvalid_i,
-    output logic                            rready_o,
-    output logic                            release_o,
-    output logic       [    AxiIdWidth-1:0] release_id_o,
-    output rd_client_e                      release_client_o,
-    output logic       [    NumClients-1:0] rsp_valid_o,
-    output beat_t                           rsp_data_o,
-    output read_tag_t                       rsp_tag_o,
-    output logic       [BeatIndexWidth-1:0] rsp_beat_o,
-    output logic                            rsp_err_o,
-    output logic                            err_valid_o,
-    output err_code_e                       err_code_o,
-    output client_e                         err_client_o,
-    output addr_t                           err_addr_o,
-    output logic                            perf_valid_o,
-    output rd_client_e                      perf_client_o,
-    output logic                            busy_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           stop_i,
+    input  logic                           alloc_i,
+    input  logic      [    AxiIdWidth-1:0] alloc_id_i,
+    input  logic      [   ClientWidth-1:0] alloc_client_i,
+    input  read_tag_t                      alloc_tag_i,
+    input  logic      [BeatIndexWidth-1:0] alloc_start_i,
+    input  logic      [     LineWidth-1:0] alloc_line_i,
+    input  logic      [    AxiIdWidth-1:0] rid_i,
+    input  beat_t                          rdata_i,
+    input  logic      [               1:0] rresp_i,
+    input  logic                           rlast_i,
+    input  logic                           rvalid_i,
+    output logic                           rready_o,
+    output logic                           release_o,
+    output logic      [    AxiIdWidth-1:0] release_id_o,
+    output logic      [   ClientWidth-1:0] release_client_o,
+    output logic      [    NumClients-1:0] rsp_valid_o,
+    output beat_t                          rsp_data_o,
+    output read_tag_t                      rsp_tag_o,
+    output logic      [BeatIndexWidth-1:0] rsp_beat_o,
+    output logic                           rsp_err_o,
+    output logic                           err_valid_o,
+    output err_code_e                      err_code_o,
+    output client_e                        err_client_o,
+    output addr_t                          err_addr_o,
+    output logic                           perf_valid_o,
+    output logic      [   ClientWidth-1:0] perf_client_o,
+    output logic                           busy_o
 );
 
   localparam int unsigned CtxWidth = ReadTagWidth + BeatIndexWidth + LineWidth;
@@ -49,9 +50,9 @@ module gna_mem_rd_ctx
   ctx_t alloc_ctx;
   logic alloc_valid_q;
   logic [AxiIdWidth-1:0] alloc_id_q;
-  rd_client_e alloc_client_q;
+  logic [ClientWidth-1:0] alloc_client_q;
   ctx_t ctx;
-  rd_client_e client_q[NumReadIds];
+  logic [ClientWidth-1:0] client_q[NumReadIds];
   logic [BeatIndexWidth-1:0] seen_q[NumReadIds];
 
   logic beat_valid_q;
@@ -61,7 +62,7 @@ module gna_mem_rd_ctx
   logic beat_last_q;
 
   logic route_valid_q;
-  rd_client_e route_client_q;
+  logic [ClientWidth-1:0] route_client_q;
   logic [BeatIndexWidth-1:0] route_seen_q;
   beat_t route_data_q;
   logic [1:0] route_resp_q;
@@ -127,7 +128,7 @@ module gna_mem_rd_ctx
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       for (int i = 0; i < NumReadIds; i++) begin
-        client_q[i] <= RD_DESC;
+        client_q[i] <= '0;
         seen_q[i]   <= '0;
       end
     end else begin
@@ -173,7 +174,7 @@ module gna_mem_rd_ctx
       perf_valid_o <= 1'b0;
     end else begin
       for (int c = 0; c < NumClients; c++) begin
-        rsp_valid_o[c] <= route_valid_q && !stop_i && (route_client_q == rd_client_e'(c));
+        rsp_valid_o[c] <= route_valid_q && !stop_i && (route_client_q == ClientWidth'(c));
       end
       err_valid_o  <= route_valid_q && route_error;
       perf_valid_o <= route_valid_q;
@@ -188,7 +189,7 @@ module gna_mem_rd_ctx
       rsp_err_o <= route_error;
       perf_client_o <= route_client_q;
       err_code_o <= route_resp_q[0] ? ERR_RD_DECERR : ERR_RD_SLVERR;
-      err_client_o <= client_e'({1'b0, route_client_q});
+      err_client_o <= client_e'($bits(client_e)'(route_client_q));
       err_addr_o <= {ctx.line + LineWidth'(route_seen_q), {$clog2(BeatBytes) {1'b0}}};
     end
   end

@@ -17,6 +17,11 @@ package gna_pkg;
   localparam int unsigned BeatIndexWidth = 4;
   localparam int unsigned ReadTagWidth = 32;
 
+  // Memory interface writers and the widths of their arbitration settings
+  localparam int unsigned MemWriters = 2;
+  localparam int unsigned MemShareWidth = 8;
+  localparam int unsigned MemQuotaWidth = 7;
+
   // Feature geometry
   localparam int unsigned MaxFeatures = 4096;
   localparam int unsigned FeatureWidth = 13;

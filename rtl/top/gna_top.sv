@@ -64,6 +64,8 @@ module gna_top
     output logic       m_axi_bready_o
 );
 
+  localparam int unsigned MemReaders = 4;
+
   logic rst_n;
   logic cmd_active;
   logic clk_cmd;
@@ -76,12 +78,9 @@ module gna_top
   logic clk_comb;
 
   gna_ctrl_if ctrl ();
-  gna_rd_if desc_rd ();
-  gna_rd_if edge_rd ();
-  gna_rd_if gather_rd ();
-  gna_rd_if weight_rd ();
-  gna_wr_if status_wr ();
-  gna_wr_if back_wr ();
+  gna_mem_ctrl_if #(.NumReaders(MemReaders)) mem_ctrl ();
+  gna_rd_if mem_rd[MemReaders] ();
+  gna_wr_if mem_wr[MemWriters] ();
   gna_bias_if bias ();
   gna_rec_if rec ();
   gna_greq_if greq ();
@@ -116,22 +115,23 @@ module gna_top
   assign in_reset = !rst_n;
   assign pass_event = ctrl.pass_start || ctrl.stop || ctrl.ctrl_pending;
 
-  assign cmd_en = in_reset || cmd_active || desc_rd.rsp_valid || status_wr.rsp_valid;
-  assign mem_en = in_reset || ctrl.stop || !ctrl.mem_rd_idle || !ctrl.mem_wr_idle
-      || desc_rd.req_valid || edge_rd.req_valid || gather_rd.req_valid || weight_rd.req_valid
-      || status_wr.req_valid || status_wr.data_valid || back_wr.req_valid || back_wr.data_valid
-      || m_axi_rvalid_i || m_axi_bvalid_i;
-  assign edge_en = in_reset || pass_event || !ctrl.edge_idle || edge_rd.rsp_valid;
+  assign cmd_en = in_reset || cmd_active || mem_rd[RD_DESC].rsp_valid
+      || mem_wr[WR_STATUS].rsp_valid;
+  assign mem_en = in_reset || mem_ctrl.stop || !mem_ctrl.rd_idle || !mem_ctrl.wr_idle
+      || mem_rd[RD_DESC].req_valid || mem_rd[RD_EDGE].req_valid || mem_rd[RD_GATHER].req_valid
+      || mem_rd[RD_WEIGHT].req_valid || mem_wr[WR_STATUS].req_valid || mem_wr[WR_STATUS].data_valid
+      || mem_wr[WR_BACK].req_valid || mem_wr[WR_BACK].data_valid || m_axi_rvalid_i || m_axi_bvalid_i;
+  assign edge_en = in_reset || pass_event || !ctrl.edge_idle || mem_rd[RD_EDGE].rsp_valid;
   assign sched_en = in_reset || pass_event || !ctrl.sched_idle || rec.valid
       || (|work.free_valid) || work.retire_valid;
   assign gather_en = in_reset || pass_event || !ctrl.gather_idle || greq.valid
-      || gather_rd.rsp_valid;
+      || mem_rd[RD_GATHER].rsp_valid;
   assign simd_en = in_reset || pass_event || !ctrl.simd_idle || work.open_valid
       || work.final_valid || (|beat.valid) || bias.valid;
   assign abc_en = in_reset || pass_event || !ctrl.abc_idle || tile.open_valid || abc_wr.valid
       || abc_rd.rd_valid || abc_rd.release_valid;
   assign comb_en = in_reset || pass_event || !ctrl.comb_idle || abc_rd.tile_valid
-      || weight_rd.rsp_valid || back_wr.rsp_valid;
+      || mem_rd[RD_WEIGHT].rsp_valid || mem_wr[WR_BACK].rsp_valid;
 
   gna_clock_gate u_cmd_gate (
       .clk_i    (clk_i),
@@ -206,21 +206,49 @@ module gna_top
       .irq_o      (irq_o),
       .active_o   (cmd_active),
       .ctrl       (ctrl.cmd),
-      .desc_rd    (desc_rd.client),
-      .status_wr  (status_wr.client),
+      .desc_rd    (mem_rd[RD_DESC].client),
+      .status_wr  (mem_wr[WR_STATUS].client),
       .bias       (bias.src)
   );
 
-  gna_mem u_mem (
+  // Carry the command unit's memory settings, errors and events to and from gna_mem
+  assign mem_ctrl.stop = ctrl.stop;
+  assign mem_ctrl.test_mode = ctrl.test_mode;
+  assign mem_ctrl.rd_share[RD_DESC] = '0;
+  assign mem_ctrl.rd_share[RD_EDGE] = ctrl.mem_cfg.share_edge;
+  assign mem_ctrl.rd_share[RD_GATHER] = ctrl.mem_cfg.share_gather;
+  assign mem_ctrl.rd_share[RD_WEIGHT] = ctrl.mem_cfg.share_weight;
+  assign mem_ctrl.wr_share[WR_STATUS] = '0;
+  assign mem_ctrl.wr_share[WR_BACK] = ctrl.mem_cfg.share_write;
+  assign mem_ctrl.rd_quota[RD_DESC] = MemQuotaWidth'(NumReadIds);
+  assign mem_ctrl.rd_quota[RD_EDGE] = ctrl.mem_cfg.quota_edge;
+  assign mem_ctrl.rd_quota[RD_GATHER] = ctrl.mem_cfg.quota_gather;
+  assign mem_ctrl.rd_quota[RD_WEIGHT] = ctrl.mem_cfg.quota_weight;
+
+  assign ctrl.mem_rd_idle = mem_ctrl.rd_idle;
+  assign ctrl.mem_wr_idle = mem_ctrl.wr_idle;
+  assign ctrl.mem_err_valid = mem_ctrl.err_valid;
+  assign ctrl.mem_err_code = mem_ctrl.err_code;
+  assign ctrl.mem_err_client = mem_ctrl.err_client;
+  assign ctrl.mem_err_addr = mem_ctrl.err_addr;
+  assign ctrl.perf_rd_beat = mem_ctrl.rd_beat_valid;
+  assign ctrl.perf_rd_client = rd_client_e'(mem_ctrl.rd_beat_client);
+  assign ctrl.perf_wr_beat = mem_ctrl.wr_beat_valid;
+
+  // gna_cmd counts no read addresses or IDs in use, and reads no error tag
+  logic unused_mem_events;
+  assign unused_mem_events = ^{
+    mem_ctrl.err_tag, mem_ctrl.ids_in_use, mem_ctrl.rd_addr_valid, mem_ctrl.rd_addr_client
+  };
+
+  gna_mem #(
+      .NumReaders(MemReaders)
+  ) u_mem (
       .clk_i          (clk_mem),
       .rst_ni         (rst_n),
-      .ctrl           (ctrl.mem),
-      .desc_rd        (desc_rd.mem),
-      .edge_rd        (edge_rd.mem),
-      .gather_rd      (gather_rd.mem),
-      .weight_rd      (weight_rd.mem),
-      .status_wr      (status_wr.mem),
-      .back_wr        (back_wr.mem),
+      .ctrl           (mem_ctrl.mem),
+      .rd             (mem_rd),
+      .wr             (mem_wr),
       .m_axi_arid_o   (m_axi_arid_o),
       .m_axi_araddr_o (m_axi_araddr_o),
       .m_axi_arlen_o  (m_axi_arlen_o),
@@ -260,7 +288,7 @@ module gna_top
       .clk_i (clk_edge),
       .rst_ni(rst_n),
       .ctrl  (ctrl.edge_unit),
-      .mem_rd(edge_rd.client),
+      .mem_rd(mem_rd[RD_EDGE].client),
       .rec   (rec.src)
   );
 
@@ -279,7 +307,7 @@ module gna_top
       .rst_ni(rst_n),
       .ctrl  (ctrl.gather),
       .greq  (greq.dst),
-      .mem_rd(gather_rd.client),
+      .mem_rd(mem_rd[RD_GATHER].client),
       .beat  (beat.src)
   );
 
@@ -307,8 +335,8 @@ module gna_top
       .rst_ni(rst_n),
       .ctrl  (ctrl.comb),
       .abc   (abc_rd.comb),
-      .mem_rd(weight_rd.client),
-      .mem_wr(back_wr.client)
+      .mem_rd(mem_rd[RD_WEIGHT].client),
+      .mem_wr(mem_wr[WR_BACK].client)
   );
 
 endmodule

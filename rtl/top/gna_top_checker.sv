@@ -128,8 +128,8 @@ bind gna_top gna_top_checker #(
     .pass_start(ctrl.pass_start),
     .stop(ctrl.stop),
     .ctrl_pending(ctrl.ctrl_pending),
-    .status_req(status_wr.req_valid),
-    .desc_req(desc_rd.req_valid),
+    .status_req(mem_wr[WR_STATUS].req_valid),
+    .desc_req(mem_rd[RD_DESC].req_valid),
     .mem_rd_error(u_mem.rd_error_now),
     .copy_start({
       u_edge.pass_start,
@@ -186,13 +186,13 @@ bind gna_top gna_top_checker #(
       u_comb.g_row_group[7].group_stop
     }),
     .edge_en(edge_en),
-    .edge_inputs(ctrl.pass_start || edge_rd.rsp_valid || rec.ready && rec.valid),
+    .edge_inputs(ctrl.pass_start || mem_rd[RD_EDGE].rsp_valid || rec.ready && rec.valid),
     .sched_en(sched_en),
     .sched_inputs (ctrl.pass_start || rec.valid || (|work.free_valid) || work.retire_valid
                    || tile.open_ready && tile.open_valid || greq.ready && greq.valid
                    || work.final_ready && work.final_valid),
     .gather_en(gather_en),
-    .gather_inputs(ctrl.pass_start || greq.valid || gather_rd.rsp_valid),
+    .gather_inputs(ctrl.pass_start || greq.valid || mem_rd[RD_GATHER].rsp_valid),
     .simd_en(simd_en),
     .simd_inputs  (ctrl.pass_start || work.open_valid || work.final_valid || (|beat.valid)
                    || bias.valid || abc_wr.valid && abc_wr.ready),
@@ -200,13 +200,15 @@ bind gna_top gna_top_checker #(
     .abc_inputs   (ctrl.pass_start || tile.open_valid || abc_wr.valid || abc_rd.rd_valid
                    || abc_rd.release_valid || abc_rd.tile_ready && abc_rd.tile_valid),
     .comb_en(comb_en),
-    .comb_inputs(ctrl.pass_start || abc_rd.tile_valid || weight_rd.rsp_valid || back_wr.rsp_valid),
+    .comb_inputs  (ctrl.pass_start || abc_rd.tile_valid || mem_rd[RD_WEIGHT].rsp_valid
+                   || mem_wr[WR_BACK].rsp_valid),
     .mem_en(mem_en),
-    .mem_inputs   (desc_rd.req_valid || edge_rd.req_valid || gather_rd.req_valid
-                   || weight_rd.req_valid || status_wr.req_valid || back_wr.req_valid
-                   || status_wr.data_valid || back_wr.data_valid || m_axi_rvalid_i
+    .mem_inputs   (mem_rd[RD_DESC].req_valid || mem_rd[RD_EDGE].req_valid
+                   || mem_rd[RD_GATHER].req_valid || mem_rd[RD_WEIGHT].req_valid
+                   || mem_wr[WR_STATUS].req_valid || mem_wr[WR_BACK].req_valid
+                   || mem_wr[WR_STATUS].data_valid || mem_wr[WR_BACK].data_valid || m_axi_rvalid_i
                    || m_axi_bvalid_i),
     .cmd_en(cmd_en),
-    .cmd_inputs   (psel_i || desc_rd.rsp_valid || status_wr.rsp_valid || ctrl.mem_err_valid
-                   || ctrl.edge_err_valid || ctrl.comb_tile_done)
+    .cmd_inputs   (psel_i || mem_rd[RD_DESC].rsp_valid || mem_wr[WR_STATUS].rsp_valid
+                   || ctrl.mem_err_valid || ctrl.edge_err_valid || ctrl.comb_tile_done)
 );
