@@ -1,15 +1,21 @@
-// Memory manager unit testbench
+// Memory manager bench for one reader count
 
-module gna_mem_tb;
+module gna_mem_tb_bench
   import gna_pkg::*;
   import gna_mem_tb_pkg::*;
+#(
+    parameter int unsigned NumReaders = 4
+) (
+    output logic done_o
+);
 
-  localparam int unsigned NumReaders = 4;
-  localparam int unsigned NumWriters = 2;
+  localparam int unsigned NumWriters = MemWriters;
+  localparam int unsigned NumShared = NumReaders;
   localparam longint unsigned WatchdogCycles = 400000;
   localparam int unsigned DrainCycles = 20000;
+  localparam int unsigned IdCountWidth = $clog2(NumReadIds + 1);
 
-  // Client regions: readers 0..3, write-back 4, status 5
+  // Client regions: readers 0 and up, write-back 4, status 5
   localparam int unsigned BackRegion = 4;
   localparam int unsigned StatusRegion = 5;
 
@@ -31,7 +37,7 @@ module gna_mem_tb;
   int unsigned max_reads_per_client;
   logic aw_hold;
 
-  gna_ctrl_if ctrl ();
+  gna_mem_ctrl_if #(.NumReaders(NumReaders)) ctrl ();
   gna_rd_if rd_if[NumReaders] ();
   gna_wr_if wr_if[NumWriters] ();
 
@@ -69,16 +75,14 @@ module gna_mem_tb;
   logic bvalid;
   logic bready;
 
-  gna_mem dut (
+  gna_mem #(
+      .NumReaders(NumReaders)
+  ) dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .ctrl           (ctrl.mem),
-      .desc_rd        (rd_if[0].mem),
-      .edge_rd        (rd_if[1].mem),
-      .gather_rd      (rd_if[2].mem),
-      .weight_rd      (rd_if[3].mem),
-      .status_wr      (wr_if[WR_STATUS].mem),
-      .back_wr        (wr_if[WR_BACK].mem),
+      .rd             (rd_if),
+      .wr             (wr_if),
       .m_axi_arid_o   (arid),
       .m_axi_araddr_o (araddr),
       .m_axi_arlen_o  (arlen),
@@ -158,9 +162,9 @@ module gna_mem_tb;
 
   function automatic void fail(string message);
     errors++;
-    $display("ERROR %0t cycle %0d: %s", $time, cycle, message);
+    $display("ERROR %0d readers, %0t cycle %0d: %s", NumReaders, $time, cycle, message);
     if (errors > 20) begin
-      $display("FAIL gna_mem_tb: too many errors");
+      $display("FAIL gna_mem_tb: too many errors with %0d readers", NumReaders);
       $fatal(1);
     end
   endfunction
@@ -173,7 +177,7 @@ module gna_mem_tb;
     return resp[1];
   endfunction
 
-  function automatic int unsigned clamp_quota(logic [6:0] quota);
+  function automatic int unsigned clamp_quota(logic [MemQuotaWidth-1:0] quota);
     if (quota == 0) return 1;
     if (quota > 64) return 64;
     return int'(quota);
@@ -198,8 +202,9 @@ module gna_mem_tb;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle == WatchdogCycles) begin
-      $display("ERROR watchdog: no completion after %0d cycles", WatchdogCycles);
-      $display("FAIL gna_mem_tb");
+      $display("ERROR watchdog: %0d readers, no completion after %0d cycles", NumReaders,
+               WatchdogCycles);
+      $display("FAIL gna_mem_tb with %0d readers", NumReaders);
       $fatal(1);
     end
   end
@@ -238,6 +243,14 @@ module gna_mem_tb;
   int unsigned rd_split[NumReaders];
   bit rd_clear[NumReaders];
 
+  // Every read request by its tag, kept for the check of the error report's tag
+  typedef struct {
+    line_t       line;
+    int unsigned beats;
+  } request_t;
+
+  request_t tag_request[read_tag_t];
+
   for (genvar c = 0; c < NumReaders; c++) begin : g_reader
     typedef struct {
       line_t       line;
@@ -272,6 +285,7 @@ module gna_mem_tb;
           entry.seen  = '0;
           if (expect_q.exists(rd_if[c].req_tag)) fail($sformatf("reader %0d tag reused", c));
           expect_q[rd_if[c].req_tag] = entry;
+          tag_request[rd_if[c].req_tag] = '{line: entry.line, beats: entry.beats};
           if (int'(entry.line[5:0]) + entry.beats > 64) rd_split[c]++;
         end
 
@@ -332,7 +346,7 @@ module gna_mem_tb;
             rd_if[c].req_valid <= 1'b1;
             rd_if[c].req_addr <= {line, 6'b0};
             rd_if[c].req_beats_m1 <= 4'(beats - 1);
-            rd_if[c].req_tag <= {4'(c), 28'(serial)};
+            rd_if[c].req_tag <= {2'($urandom_range(3)), 2'(c), 28'(serial)};
           end else begin
             rd_if[c].req_valid <= 1'b0;
           end
@@ -492,40 +506,55 @@ module gna_mem_tb;
 
   // Check error reports against the responses the memory sent
   int unsigned rd_reports;
+  int unsigned rd_tagged_reports;
   int unsigned wr_reports;
 
   always @(posedge clk) begin
-    if (rst_n && ctrl.mem_err_valid) begin
+    if (rst_n && ctrl.err_valid) begin
       line_t line;
-      line = line_t'(ctrl.mem_err_addr >> 6);
-      case (ctrl.mem_err_code)
+      line = line_t'(ctrl.err_addr >> 6);
+      case (ctrl.err_code)
         ERR_RD_SLVERR, ERR_RD_DECERR: begin
           rd_reports++;
-          if (ctrl.mem_err_code != ((read_resp(
+          if (ctrl.err_code != ((read_resp(
                   line
               ) == AxiRespDecErr) ? ERR_RD_DECERR : ERR_RD_SLVERR)) begin
-            fail($sformatf("read error code %0d for line %h", ctrl.mem_err_code, line));
+            fail($sformatf("read error code %0d for line %h", ctrl.err_code, line));
           end
-          if (int'(ctrl.mem_err_client) != region_of(line)) begin
-            fail($sformatf("read error client %0d for line %h", ctrl.mem_err_client, line));
+          if (int'(ctrl.err_client) != region_of(line)) begin
+            fail($sformatf("read error client %0d for line %h", ctrl.err_client, line));
           end
           if (!u_axi.read_err_sent.exists(line) || u_axi.read_err_sent[line] == 0) begin
             fail($sformatf("read error reported for line %h never sent", line));
           end else begin
             u_axi.read_err_sent[line]--;
           end
+          if (!tag_request.exists(ctrl.err_tag)) begin
+            fail($sformatf("read error for line %h with unknown tag %h", line, ctrl.err_tag));
+          end else if (int'(ctrl.err_tag[29:28]) != region_of(
+                  line
+              ) || line < tag_request[ctrl.err_tag].line || line >=
+                  tag_request[ctrl.err_tag].line + line_t'(tag_request[ctrl.err_tag].beats)) begin
+            fail($sformatf(
+                 "read error for line %h carries tag %h of another read", line, ctrl.err_tag));
+          end else begin
+            rd_tagged_reports++;
+          end
         end
         ERR_WR_SLVERR, ERR_WR_DECERR: begin
           wr_reports++;
-          if (ctrl.mem_err_code != ((write_resp(
+          if (ctrl.err_code != ((write_resp(
                   line
               ) == AxiRespDecErr) ? ERR_WR_DECERR : ERR_WR_SLVERR)) begin
-            fail($sformatf("write error code %0d for line %h", ctrl.mem_err_code, line));
+            fail($sformatf("write error code %0d for line %h", ctrl.err_code, line));
           end
-          if (ctrl.mem_err_client != ((region_of(
+          if (ctrl.err_client != ((region_of(
                   line
               ) == StatusRegion) ? CLIENT_STATUS : CLIENT_WRITE)) begin
-            fail($sformatf("write error client %0d for line %h", ctrl.mem_err_client, line));
+            fail($sformatf("write error client %0d for line %h", ctrl.err_client, line));
+          end
+          if (ctrl.err_tag != '0) begin
+            fail($sformatf("write error for line %h carries tag %h", line, ctrl.err_tag));
           end
           if (!u_axi.write_err_sent.exists(line) || u_axi.write_err_sent[line] == 0) begin
             fail($sformatf("write error reported for line %h never sent", line));
@@ -533,18 +562,38 @@ module gna_mem_tb;
             u_axi.write_err_sent[line]--;
           end
         end
-        default: fail($sformatf("error code %0d", ctrl.mem_err_code));
+        default: fail($sformatf("error code %0d", ctrl.err_code));
       endcase
     end
   end
 
-  // Count performance events
-  longint unsigned perf_rd [NumReaders];
+  // Count transfer events, and the AR transfers and IDs in use at the ports
+  longint unsigned perf_rd[NumReaders];
   longint unsigned perf_wr;
+  longint unsigned perf_ar[NumReaders];
+  longint unsigned port_ar[NumReaders];
+  int unsigned port_in_use;
+  int unsigned peak_in_use;
 
   always @(posedge clk) begin
-    if (rst_n && ctrl.perf_rd_beat) perf_rd[ctrl.perf_rd_client]++;
-    if (rst_n && ctrl.perf_wr_beat) perf_wr++;
+    if (rst_n && ctrl.rd_beat_valid) perf_rd[ctrl.rd_beat_client]++;
+    if (rst_n && ctrl.wr_beat_valid) perf_wr++;
+    if (rst_n && ctrl.rd_addr_valid) perf_ar[ctrl.rd_addr_client]++;
+  end
+
+  // An ID is in use from the cycle after its AR transfer through the cycle of its last beat
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      port_in_use <= 0;
+    end else begin
+      if (ctrl.ids_in_use != IdCountWidth'(port_in_use)) begin
+        fail($sformatf(
+             "%0d read IDs reported in use, %0d at the ports", ctrl.ids_in_use, port_in_use));
+      end
+      if (port_in_use > peak_in_use) peak_in_use <= port_in_use;
+      port_in_use <= port_in_use + int'(arvalid && arready) - int'(rvalid && rready && rlast);
+      if (arvalid && arready) port_ar[region_of(line_t'(araddr>>6))]++;
+    end
   end
 
   // Protocol checks at the ports
@@ -557,12 +606,9 @@ module gna_mem_tb;
   always @(posedge clk) begin
     ar_taken_q <= arvalid && arready;
     aw_taken_q <= awvalid && awready;
-    arvalid_q <= arvalid;
-    awvalid_q <= awvalid;
-    quota_eff[0] <= 64;
-    quota_eff[1] <= clamp_quota(ctrl.mem_cfg.quota_edge);
-    quota_eff[2] <= clamp_quota(ctrl.mem_cfg.quota_gather);
-    quota_eff[3] <= clamp_quota(ctrl.mem_cfg.quota_weight);
+    arvalid_q  <= arvalid;
+    awvalid_q  <= awvalid;
+    for (int c = 0; c < NumReaders; c++) quota_eff[c] <= clamp_quota(ctrl.rd_quota[c]);
     if (!rst_n) begin
       if (arvalid || awvalid || wvalid || rready || bready) begin
         fail("AXI valid or ready high in reset");
@@ -577,7 +623,7 @@ module gna_mem_tb;
           ) != StatusRegion) begin
         fail("new write-back AW during stop");
       end
-      for (int c = 1; c < NumReaders; c++) begin
+      for (int c = 0; c < NumReaders; c++) begin
         if (u_axi.region_reads[c] > quota_eff[c]) begin
           fail($sformatf(
                "reader %0d has %0d reads outstanding, quota %0d",
@@ -587,9 +633,8 @@ module gna_mem_tb;
                ));
         end
       end
-      if (ctrl.mem_rd_idle && u_axi.reads.size() != 0) fail("mem_rd_idle with reads outstanding");
-      if (ctrl.mem_wr_idle && u_axi.b_queue.size() != 0)
-        fail("mem_wr_idle with writes outstanding");
+      if (ctrl.rd_idle && u_axi.reads.size() != 0) fail("mem_rd_idle with reads outstanding");
+      if (ctrl.wr_idle && u_axi.b_queue.size() != 0) fail("mem_wr_idle with writes outstanding");
     end
   end
 
@@ -618,7 +663,7 @@ module gna_mem_tb;
     int unsigned waited;
     set_traffic(1'b0, 1'b0);
     waited = 0;
-    while (!(clients_quiet() && ctrl.mem_rd_idle && ctrl.mem_wr_idle) && waited < DrainCycles) begin
+    while (!(clients_quiet() && ctrl.rd_idle && ctrl.wr_idle) && waited < DrainCycles) begin
       @(posedge clk);
       waited++;
     end
@@ -627,14 +672,14 @@ module gna_mem_tb;
            "%s: no drain after %0d cycles (rd idle %0b wr idle %0b)",
            phase,
            DrainCycles,
-           ctrl.mem_rd_idle,
-           ctrl.mem_wr_idle
+           ctrl.rd_idle,
+           ctrl.wr_idle
            ));
       for (int c = 0; c < NumReaders; c++) $display("  reader %0d pending %0d", c, rd_pending[c]);
       for (int c = 0; c < NumWriters; c++) $display("  writer %0d pending %0d", c, wr_pending[c]);
       $display("  axi reads %0d aw %0d b %0d", u_axi.reads.size(), u_axi.aw_queue.size(),
                u_axi.b_queue.size());
-      $display("FAIL gna_mem_tb");
+      $display("FAIL gna_mem_tb with %0d readers", NumReaders);
       $fatal(1);
     end
     run_cycles(8);
@@ -660,19 +705,41 @@ module gna_mem_tb;
              "%s: reader %0d perf beats %0d, R beats %0d", phase, c, perf_rd[c], u_axi.r_beats[c]));
       end
     end
+    for (int c = 0; c < NumReaders; c++) begin
+      if (perf_ar[c] != port_ar[c]) begin
+        fail($sformatf(
+             "%s: reader %0d address events %0d, AR transfers %0d", phase, c, perf_ar[c], port_ar[c]
+             ));
+      end
+    end
     if (perf_wr != u_axi.w_beats) begin
       fail($sformatf("%s: perf write beats %0d, W beats %0d", phase, perf_wr, u_axi.w_beats));
     end
   endtask
 
+  function automatic string per_reader(longint unsigned counts[NumReaders]);
+    string text;
+    text = "";
+    for (int c = 0; c < NumReaders; c++) begin
+      text = {text, (c == 0) ? "" : "/", $sformatf("%0d", counts[c])};
+    end
+    return text;
+  endfunction
+
+  function automatic int unsigned read_sum(int unsigned counts[NumReaders]);
+    int unsigned sum;
+    sum = 0;
+    for (int c = 0; c < NumReaders; c++) sum += counts[c];
+    return sum;
+  endfunction
+
   task automatic report(string phase);
     $display(
-        "[%0d] %s: read beats %0d/%0d/%0d/%0d, requests %0d/%0d/%0d/%0d (split %0d), write bursts %0d/%0d (split %0d), error beats %0d, error responses %0d, reports %0d/%0d, peak reads %0d, errors %0d",
-        cycle, phase, rd_beats[0], rd_beats[1], rd_beats[2], rd_beats[3], rd_done[0], rd_done[1],
-        rd_done[2], rd_done[3], rd_split[0] + rd_split[1] + rd_split[2] + rd_split[3], wr_done[0],
-        wr_done[1], wr_split[0] + wr_split[1],
-        rd_err_beats[0] + rd_err_beats[1] + rd_err_beats[2] + rd_err_beats[3],
-        wr_err_rsp[0] + wr_err_rsp[1], rd_reports, wr_reports, u_axi.max_reads, errors);
+        "[%0d readers %0d] %s: read beats %s, requests %s (split %0d), write bursts %0d/%0d (split %0d), error beats %0d, error responses %0d, reports %0d/%0d, peak reads %0d, peak IDs in use %0d, errors %0d",
+        NumReaders, cycle, phase, per_reader(rd_beats), per_reader(rd_done), read_sum(rd_split),
+        wr_done[0], wr_done[1], wr_split[0] + wr_split[1], read_sum(rd_err_beats),
+        wr_err_rsp[0] + wr_err_rsp[1], rd_reports, wr_reports, u_axi.max_reads, peak_in_use,
+        errors);
   endtask
 
   task automatic reset_block(int unsigned cycles);
@@ -708,7 +775,7 @@ module gna_mem_tb;
     run_cycles($urandom_range(40, 1));
     wr_forced[WR_STATUS] = 1;
     waited = 0;
-    while (!(u_axi.idle() && ctrl.mem_rd_idle && ctrl.mem_wr_idle && !wr_data_mon[WR_BACK]
+    while (!(u_axi.idle() && ctrl.rd_idle && ctrl.wr_idle && !wr_data_mon[WR_BACK]
              && !wr_valid_mon[WR_STATUS] && wr_pending[WR_STATUS] == 0 && wr_forced[WR_STATUS] == 0)
            && waited < DrainCycles) begin
       @(posedge clk);
@@ -716,18 +783,13 @@ module gna_mem_tb;
     end
     if (waited == DrainCycles) begin
       fail($sformatf(
-           "%s: stop did not drain (rd idle %0b wr idle %0b)",
-           phase,
-           ctrl.mem_rd_idle,
-           ctrl.mem_wr_idle
-           ));
-      $display("FAIL gna_mem_tb");
+           "%s: stop did not drain (rd idle %0b wr idle %0b)", phase, ctrl.rd_idle, ctrl.wr_idle));
+      $display("FAIL gna_mem_tb with %0d readers", NumReaders);
       $fatal(1);
     end
     $display(
-        "[%0d] %s: drained %0d cycles after stop, back writes unanswered %0d, reads discarded %0d",
-        cycle, phase, waited, wr_pending[WR_BACK],
-        rd_pending[0] + rd_pending[1] + rd_pending[2] + rd_pending[3]);
+        "[%0d readers %0d] %s: drained %0d cycles after stop, back writes unanswered %0d, reads discarded %0d",
+        NumReaders, cycle, phase, waited, wr_pending[WR_BACK], read_sum(rd_pending));
     run_cycles(4);
     for (int c = 0; c < NumReaders; c++) rd_clear[c] = 1'b1;
     wr_clear[WR_BACK] = 1'b1;
@@ -741,22 +803,23 @@ module gna_mem_tb;
   endtask
 
   // Saturate the shared clients and compare their granted beats with the shares
+  // of readers 1 and up, then the write-back
   task automatic share_phase(string phase, int unsigned cycles);
-    longint unsigned start[4];
-    longint unsigned granted[4];
+    localparam int unsigned WriteSlot = NumShared - 1;
+    localparam int unsigned ReadShares[3] = '{32, 128, 64};
+    longint unsigned start[NumShared];
+    longint unsigned granted[NumShared];
     longint unsigned total;
-    int unsigned share[4];
+    int unsigned share[NumShared];
     int unsigned share_sum;
-    share = '{32, 128, 64, 32};
-    ctrl.mem_cfg <= '{
-        share_edge: 8'(share[0]),
-        share_gather: 8'(share[1]),
-        share_weight: 8'(share[2]),
-        share_write: 8'(share[3]),
-        quota_edge: 7'd64,
-        quota_gather: 7'd64,
-        quota_weight: 7'd64
-    };
+    int unsigned all_sum;
+    string text;
+
+    for (int s = 0; s < WriteSlot; s++) share[s] = ReadShares[s];
+    share[WriteSlot] = 32;
+    for (int s = 0; s < WriteSlot; s++) ctrl.rd_share[s+1] <= MemShareWidth'(share[s]);
+    ctrl.wr_share[WR_BACK] <= MemShareWidth'(share[WriteSlot]);
+    for (int c = 1; c < NumReaders; c++) ctrl.rd_quota[c] <= MemQuotaWidth'(64);
     max_reads_per_client = 64;
     ready_pct = 100;
     valid_pct = 100;
@@ -765,36 +828,44 @@ module gna_mem_tb;
     for (int c = 1; c < NumReaders; c++) rd_enable[c] = 1'b1;
     wr_enable[WR_BACK] = 1'b1;
     run_cycles(300);
-    for (int c = 0; c < 3; c++) start[c] = u_axi.ar_beats[c+1];
-    start[3] = u_axi.aw_beats[BackRegion];
+    for (int s = 0; s < WriteSlot; s++) start[s] = u_axi.ar_beats[s+1];
+    start[WriteSlot] = u_axi.aw_beats[BackRegion];
     run_cycles(cycles);
-    for (int c = 0; c < 3; c++) granted[c] = u_axi.ar_beats[c+1] - start[c];
-    granted[3] = u_axi.aw_beats[BackRegion] - start[3];
-    total = granted[0] + granted[1] + granted[2] + granted[3];
-    $display(
-        "[%0d] %s: granted beats edge %0d gather %0d weight %0d write %0d against shares 32/128/64/32",
-        cycle, phase, granted[0], granted[1], granted[2], granted[3]);
+    for (int s = 0; s < WriteSlot; s++) granted[s] = u_axi.ar_beats[s+1] - start[s];
+    granted[WriteSlot] = u_axi.aw_beats[BackRegion] - start[WriteSlot];
+    text = "";
+    for (int s = 0; s < NumShared; s++) begin
+      text = {text, $sformatf(" %0d (share %0d)", granted[s], share[s])};
+    end
+    $display("[%0d readers %0d] %s: granted beats of readers 1 and up, then write-back:%s",
+             NumReaders, cycle, phase, text);
+
     // Reads compete for IDs and share them by the read shares, with a quarter
     // either way for whole bursts overrunning a turn. The write client has its
     // own data channel, so it only has to get at least its share.
-    total = granted[0] + granted[1] + granted[2];
-    share_sum = share[0] + share[1] + share[2];
-    for (int c = 0; c < 3; c++) begin
-      if (granted[c] * share_sum * 4 < total * share[c] * 3
-          || granted[c] * share_sum * 4 > total * share[c] * 5) begin
+    total = 0;
+    share_sum = 0;
+    for (int s = 0; s < WriteSlot; s++) begin
+      total += granted[s];
+      share_sum += share[s];
+    end
+    all_sum = share_sum + share[WriteSlot];
+    for (int s = 0; s < WriteSlot; s++) begin
+      if (granted[s] * share_sum * 4 < total * share[s] * 3
+          || granted[s] * share_sum * 4 > total * share[s] * 5) begin
         fail($sformatf(
              "%s: read client %0d got %0d of %0d beats, share %0d/%0d",
              phase,
-             c + 1,
-             granted[c],
+             s + 1,
+             granted[s],
              total,
-             share[c],
+             share[s],
              share_sum
              ));
       end
     end
-    if (granted[3] * 256 < (total + granted[3]) * share[3]) begin
-      fail($sformatf("%s: write client got %0d beats, below its share", phase, granted[3]));
+    if (granted[WriteSlot] * all_sum < (total + granted[WriteSlot]) * share[WriteSlot]) begin
+      fail($sformatf("%s: write client got %0d beats, below its share", phase, granted[WriteSlot]));
     end
     drain(phase);
     reconcile(phase);
@@ -802,14 +873,19 @@ module gna_mem_tb;
     max_reads_per_client = 24;
   endtask
 
+  // Draw shares and quotas, including 0 and values above 64. The shares of
+  // reader 0 and the status writer take no part and are drawn too.
   task automatic random_config();
-    ctrl.mem_cfg.share_edge   <= 8'($urandom_range(20));
-    ctrl.mem_cfg.share_gather <= 8'($urandom_range(20));
-    ctrl.mem_cfg.share_weight <= 8'($urandom_range(255));
-    ctrl.mem_cfg.share_write  <= 8'($urandom_range(20));
-    ctrl.mem_cfg.quota_edge   <= 7'($urandom_range(127));
-    ctrl.mem_cfg.quota_gather <= 7'($urandom_range(8));
-    ctrl.mem_cfg.quota_weight <= 7'($urandom_range(70, 60));
+    for (int c = 0; c < NumReaders; c++) begin
+      ctrl.rd_share[c] <= MemShareWidth'($urandom_range(20));
+    end
+    if (NumReaders > 3) ctrl.rd_share[3] <= MemShareWidth'($urandom_range(255));
+    ctrl.wr_share[WR_STATUS] <= MemShareWidth'($urandom);
+    ctrl.wr_share[WR_BACK] <= MemShareWidth'($urandom_range(20));
+    ctrl.rd_quota[0] <= MemQuotaWidth'($urandom_range(70, 1));
+    ctrl.rd_quota[1] <= MemQuotaWidth'($urandom_range(127));
+    ctrl.rd_quota[2] <= MemQuotaWidth'($urandom_range(8));
+    if (NumReaders > 3) ctrl.rd_quota[3] <= MemQuotaWidth'($urandom_range(70, 60));
   endtask
 
   initial begin
@@ -817,12 +893,17 @@ module gna_mem_tb;
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
     end
+    done_o = 1'b0;
     errors = 0;
     cycle = 0;
     rd_reports = 0;
     wr_reports = 0;
     perf_wr = 0;
     perf_rd = '{default: 0};
+    perf_ar = '{default: 0};
+    port_ar = '{default: 0};
+    peak_in_use = 0;
+    rd_tagged_reports = 0;
     rd_beats = '{default: 0};
     rd_done = '{default: 0};
     rd_err_beats = '{default: 0};
@@ -844,23 +925,23 @@ module gna_mem_tb;
     max_reads_per_client = 24;
     aw_hold = 1'b0;
     rst_n = 1'b0;
-    ctrl.cfg = '0;
-    ctrl.pass_start = 1'b0;
     ctrl.stop = 1'b0;
     ctrl.test_mode = 1'b0;
-    ctrl.mem_cfg = '{
-        share_edge: 8'h02,
-        share_gather: 8'h08,
-        share_weight: 8'h02,
-        share_write: 8'h04,
-        quota_edge: 7'h10,
-        quota_gather: 7'h30,
-        quota_weight: 7'h10
-    };
+    ctrl.rd_share = '0;
+    ctrl.rd_share[1] = 8'h02;
+    ctrl.rd_share[2] = 8'h08;
+    if (NumReaders > 3) ctrl.rd_share[3] = 8'h02;
+    ctrl.wr_share = '0;
+    ctrl.wr_share[WR_BACK] = 8'h04;
+    ctrl.rd_quota = '0;
+    ctrl.rd_quota[0] = 7'd64;
+    ctrl.rd_quota[1] = 7'h10;
+    ctrl.rd_quota[2] = 7'h30;
+    if (NumReaders > 3) ctrl.rd_quota[3] = 7'h10;
     run_cycles(5);
     rst_n <= 1'b1;
     @(posedge clk);
-    $display("gna_mem_tb: start");
+    $display("gna_mem_tb: %0d readers start", NumReaders);
 
     // Default settings with stalls on every channel
     traffic_phase("default", 3000);
@@ -913,24 +994,30 @@ module gna_mem_tb;
     for (int round = 0; round < 2; round++) begin
       set_traffic(1'b1, 1'b1);
       run_cycles($urandom_range(800, 100));
-      $display("[%0d] reset %0d in mid traffic", cycle, round);
+      $display("[%0d readers %0d] reset %0d in mid traffic", NumReaders, cycle, round);
       reset_block($urandom_range(20, 1));
       u_axi.read_err_sent.delete();
       u_axi.write_err_sent.delete();
-      for (int c = 0; c < NumReaders; c++) perf_rd[c] = u_axi.r_beats[c];
+      for (int c = 0; c < NumReaders; c++) begin
+        perf_rd[c] = u_axi.r_beats[c];
+        perf_ar[c] = port_ar[c];
+      end
       perf_wr = u_axi.w_beats;
       traffic_phase($sformatf("after reset %0d", round), 1500);
     end
 
     if (u_axi.errors != 0) fail($sformatf("AXI model found %0d errors", u_axi.errors));
-    if (rd_split[0] + rd_split[1] + rd_split[2] + rd_split[3] == 0) fail("no read crossed 4 KiB");
+    if (read_sum(rd_split) == 0) fail("no read crossed 4 KiB");
     if (wr_split[0] + wr_split[1] == 0) fail("no write crossed 4 KiB");
     if (rd_reports == 0 || wr_reports == 0) fail("no error was reported");
+    if (rd_tagged_reports != rd_reports) fail("a read error report carried a wrong tag");
     if (errors == 0) begin
-      $display("PASS gna_mem_tb: %0d cycles", cycle);
-      $finish;
+      $display(
+          "gna_mem_tb: %0d readers passed in %0d cycles, %0d read error reports with their tags",
+          NumReaders, cycle, rd_tagged_reports);
+      done_o = 1'b1;
     end else begin
-      $display("FAIL gna_mem_tb: %0d errors", errors);
+      $display("FAIL gna_mem_tb: %0d errors with %0d readers", errors, NumReaders);
       $fatal(1);
     end
   end

@@ -1,5 +1,5 @@
 rtl/pkg/gna_pkg.sv
-rtl/if/gna_ctrl_if.sv
+rtl/if/gna_mem_ctrl_if.sv
 rtl/if/gna_rd_if.sv
 rtl/if/gna_wr_if.sv
 rtl/lib/gna_fifo_ram.sv
@@ -13,4 +13,5 @@ rtl/lib/gna_ram_1r1w_checker.sv
 rtl/mem/gna_mem_checker.sv
 dv/unit/mem/gna_mem_tb_pkg.sv
 dv/unit/mem/gna_mem_tb_axi.sv
+dv/unit/mem/gna_mem_tb_bench.sv
 dv/unit/mem/gna_mem_tb.sv
