@@ -25,6 +25,7 @@ module gna_subgraph_write
     output hop_t                                                 edge_error_hop_o,
     output logic                                                 write_error_o,
     output addr_t                                                write_error_addr_o,
+    output hop_t                                                 write_error_hop_o,
     output logic               [MaxHops-1:0][EdgeCountWidth-1:0] hop_edges_o
 );
 
@@ -77,6 +78,12 @@ module gna_subgraph_write
     logic [2:0]           beats;
   } burst_t;
 
+  // A burst awaiting its response
+  typedef struct packed {
+    hop_t  hop;
+    addr_t addr;
+  } response_t;
+
   typedef struct packed {
     beat_t data;
     strb_t strb;
@@ -128,6 +135,7 @@ module gna_subgraph_write
   beat_addr_t  [                Streams-1:0]                      beat_addr;
   beat_count_t [                Streams-1:0]                      beat_bytes;
   logic        [                Streams-1:0]                      beat_last;
+  hop_t        [                Streams-1:0]                      beat_hop;
   logic        [                Streams-1:0]                      mark_last;
   logic        [                Streams-1:0]                      pack_empty;
   logic        [                Streams-1:0]                      room;
@@ -151,6 +159,7 @@ module gna_subgraph_write
   beat_count_t [              SlotCount-1:0]                      slot_bytes_q;
   beat_count_t [            BufferDepth-1:0]                      slot_bytes;
   logic        [              SlotCount-1:0]                      slot_last_q;
+  hop_t        [              SlotCount-1:0]                      slot_hop_q;
 
   // Burst forming
   logic        [                Streams-1:0]                      burst_ready;
@@ -158,6 +167,7 @@ module gna_subgraph_write
   logic        [                Streams-1:0]                      burst_ready_q;
   logic        [                Streams-1:0][                2:0] burst_beats_q;
   beat_addr_t  [                Streams-1:0]                      head_addr_q;
+  hop_t        [                Streams-1:0]                      head_hop_q;
   logic        [                Streams-1:0]                      form_grant;
   stream_t                                                        form_stream;
   stream_t                                                        form_rr_q;
@@ -166,6 +176,7 @@ module gna_subgraph_write
   addr_t                                                          req_addr_q;
   logic        [          ReqBeatsWidth-1:0]                      req_beats_m1_q;
   burst_t                                                         req_burst_q;
+  hop_t                                                           req_hop_q;
   logic                                                           req_accept;
 
   // Data and responses
@@ -183,7 +194,7 @@ module gna_subgraph_write
   logic                                                           out_empty;
   logic        [  $clog2(OutputDepth+1)-1:0]                      out_count;
   logic                                                           out_pop;
-  addr_t                                                          response_head;
+  response_t                                                      response_head;
   logic                                                           response_empty;
   logic                                                           response_full;
   logic                                                           busy;
@@ -365,6 +376,7 @@ module gna_subgraph_write
         .beat_addr_o (beat_addr[s]),
         .beat_bytes_o(beat_bytes[s]),
         .beat_last_o (beat_last[s]),
+        .beat_hop_o  (beat_hop[s]),
         .grant_i     (write_grant[s]),
         .mark_last_o (mark_last[s]),
         .empty_o     (pack_empty[s])
@@ -480,6 +492,7 @@ module gna_subgraph_write
       if (write_grant[s]) begin
         slot_addr_q[s*SlotBeats+32'(write_ptr_q[s][SlotWidth-1:0])]  <= beat_addr[s];
         slot_bytes_q[s*SlotBeats+32'(write_ptr_q[s][SlotWidth-1:0])] <= beat_bytes[s];
+        slot_hop_q[s*SlotBeats+32'(write_ptr_q[s][SlotWidth-1:0])]   <= beat_hop[s];
       end
     end
   end
@@ -550,12 +563,13 @@ module gna_subgraph_write
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s < Streams; s++) begin
       head_addr_q[s] <= slot_addr_q[s*SlotBeats+32'(form_ptr_q[s][SlotWidth-1:0])];
+      head_hop_q[s]  <= slot_hop_q[s*SlotBeats+32'(form_ptr_q[s][SlotWidth-1:0])];
     end
   end
 
   // Pick one stream's burst, round robin, so that every stream is served
   assign form_stream = pick_stream(burst_ready_q, form_rr_q);
-  assign form_grant  = (burst_ready_q != '0) ? (Streams'(1) << form_stream) : '0;
+  assign form_grant = (burst_ready_q != '0) ? (Streams'(1) << form_stream) : '0;
 
   assign form = !req_valid_q && !halted_q && !halt && (form_grant != '0)
       && !response_full
@@ -580,6 +594,7 @@ module gna_subgraph_write
     for (int unsigned s = 0; s < Streams; s++) begin
       if (form && form_grant[s]) begin
         req_addr_q <= {head_addr_q[s], BeatOffsetWidth'(0)};
+        req_hop_q <= head_hop_q[s];
         req_beats_m1_q <= ReqBeatsWidth'(burst_beats_q[s] - 1'b1);
         req_burst_q.stream <= stream_t'(s);
         req_burst_q.slot <= form_ptr_q[s][SlotWidth-1:0];
@@ -661,16 +676,16 @@ module gna_subgraph_write
   assign wr.strb = out_head.strb;
   assign wr.data_last = out_head.last;
 
-  // Addresses of the bursts awaiting their responses
+  // Addresses and hops of the bursts awaiting their responses
   gna_fifo #(
-      .Width(AddrWidth),
+      .Width($bits(response_t)),
       .Depth(ResponseDepth)
   ) u_responses (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .flush_i(1'b0),
       .push_i (req_accept),
-      .wdata_i(req_addr_q),
+      .wdata_i(response_t'{hop: req_hop_q, addr: req_addr_q}),
       .full_o (response_full),
       .pop_i  (wr.rsp_valid),
       .rdata_o(response_head),
@@ -682,10 +697,12 @@ module gna_subgraph_write
     if (!rst_ni) begin
       write_error_o      <= 1'b0;
       write_error_addr_o <= '0;
+      write_error_hop_o  <= '0;
     end else begin
       write_error_o <= wr.rsp_valid && wr.rsp_err;
       if (wr.rsp_valid && wr.rsp_err) begin
-        write_error_addr_o <= response_head;
+        write_error_addr_o <= response_head.addr;
+        write_error_hop_o  <= response_head.hop;
       end
     end
   end

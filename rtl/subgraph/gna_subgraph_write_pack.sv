@@ -31,6 +31,8 @@ module gna_subgraph_write_pack
     output logic  [ BeatAddrWidth-1:0] beat_addr_o,
     output logic  [BeatCountWidth-1:0] beat_bytes_o,
     output logic                       beat_last_o,
+    // Hop of the beat's first entry
+    output hop_t                       beat_hop_o,
     input  logic                       grant_i,
     // The array ended on the last beat already buffered
     output logic                       mark_last_o,
@@ -64,6 +66,7 @@ module gna_subgraph_write_pack
   logic   [       LaneWidth:0] count_q;
   logic   [ BeatAddrWidth-1:0] beat_addr_q;
   beat_t                       beat_q;
+  hop_t                        beat_hop_q;
 
   logic                        do_close;
   logic                        do_open;
@@ -174,6 +177,9 @@ module gna_subgraph_write_pack
     if (append) begin
       beat_q[count_q[LaneWidth-1:0]*LaneBits+:LaneBits] <= append_value;
     end
+    if (append && (count_q == '0)) begin
+      beat_hop_q <= head.hop;
+    end
   end
 
   assign beat_valid_o = waiting_q;
@@ -181,6 +187,7 @@ module gna_subgraph_write_pack
   assign beat_addr_o = beat_addr_q;
   assign beat_bytes_o = waiting_bytes_q;
   assign beat_last_o = waiting_last_q;
+  assign beat_hop_o = beat_hop_q;
   assign empty_o = queue_empty && !waiting_q && (count_q == '0);
 
 endmodule

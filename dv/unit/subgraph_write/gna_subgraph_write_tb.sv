@@ -34,6 +34,7 @@ module gna_subgraph_write_tb;
     longint due;
     bit error;
     longint unsigned addr;
+    int hop;
   } response_t;
 
   logic clk;
@@ -48,6 +49,7 @@ module gna_subgraph_write_tb;
   hop_t edge_error_hop;
   logic write_error;
   addr_t write_error_addr;
+  hop_t write_error_hop;
   logic [MaxHops-1:0][EdgeCountWidth-1:0] hop_edges;
 
   gna_sg_local_if result_bus ();
@@ -68,6 +70,7 @@ module gna_subgraph_write_tb;
       .edge_error_hop_o  (edge_error_hop),
       .write_error_o     (write_error),
       .write_error_addr_o(write_error_addr),
+      .write_error_hop_o (write_error_hop),
       .hop_edges_o       (hop_edges)
   );
 
@@ -113,6 +116,8 @@ module gna_subgraph_write_tb;
   int unsigned rsp_min;
   int unsigned rsp_max;
   longint error_burst;
+  int error_array;
+  longint unsigned error_offset;
 
   // Hold state
   bit hold_seen;
@@ -134,6 +139,7 @@ module gna_subgraph_write_tb;
   bit error_response_due;
   longint error_response_edge;
   longint unsigned error_response_addr;
+  int error_response_hop;
   byte unsigned image[longint unsigned];
   longint bytes_checked;
   int unsigned batch_bursts;
@@ -238,6 +244,18 @@ module gna_subgraph_write_tb;
     if (bad > 0) fail($sformatf("%s (%0d bad bytes in the beat)", first_bad, bad));
   endfunction
 
+  // Hop that the error report of a burst must name
+  function automatic int burst_hop(burst_t burst);
+    out_array array;
+    longint unsigned offset;
+    if (plan == null || burst.array_index < 0) return -1;
+    array = plan.arrays[burst.array_index];
+    if (array.hop >= 0) return array.hop;
+    offset = burst.addr - array.base;
+    if (offset >= array.producer.size()) return -1;
+    return plan.results[array.producer[offset]].hop;
+  endfunction
+
   // Pair accepted beats with accepted requests, then queue the response
   task automatic pair_beats();
     while (beats.size() > 0 && pending.size() > 0) begin
@@ -254,6 +272,7 @@ module gna_subgraph_write_tb;
         last_due = response.due;
         response.error = burst.error;
         response.addr = burst.addr;
+        response.hop = burst_hop(burst);
         responses.push_back(response);
       end
     end
@@ -267,6 +286,11 @@ module gna_subgraph_write_tb;
     burst.array_index = -1;
     burst.number = requests_accepted;
     burst.error = longint'(requests_accepted) == error_burst;
+    if (error_array >= 0 && find_array(burst.addr) == error_array
+        && burst.addr + BeatBytes * burst.beats > plan.arrays[error_array].base + error_offset) begin
+      burst.error = 1;
+      error_array = -1;
+    end
     requests_accepted++;
     batch_bursts++;
     if (!batch_open) fail($sformatf("burst at %010h requested outside a batch", burst.addr));
@@ -369,6 +393,12 @@ module gna_subgraph_write_tb;
         if (longint'(write_error_addr) != error_response_addr)
           fail($sformatf("write_error_addr_o %010h, expected %010h", write_error_addr,
                          error_response_addr));
+        if (error_response_hop < 0)
+          fail($sformatf("bench: no hop known for the failed burst at %010h", error_response_addr));
+        else if (write_error_hop !== hop_t'(error_response_hop))
+          fail($sformatf("write_error_hop_o %0d, expected %0d for the burst at %010h",
+                         write_error_hop, error_response_hop, error_response_addr));
+        else hit($sformatf("write error in hop %0d", error_response_hop));
         write_error_edge = cycle;
         error_response_due = 0;
       end
@@ -429,7 +459,8 @@ module gna_subgraph_write_tb;
     result_bus.hop <= item.hop;
     result_bus.weight <= item.weight;
     result_bus.position <= item.position;
-    result_bus.data_err <= DataOk;
+    result_bus.data_err <= item.data_err;
+    if (offer && item.data_err != DataOk) hit("result with a data error");
 
     // Memory side: random back-pressure and in-order responses
     wr_bus.req_ready <= $urandom_range(99) < req_ready_pct;
@@ -443,6 +474,7 @@ module gna_subgraph_write_tb;
         error_response_due = 1;
         error_response_edge = cycle + 1;
         error_response_addr = response.addr;
+        error_response_hop = response.hop;
       end
     end else begin
       wr_bus.rsp_valid <= 1'b0;
@@ -483,6 +515,7 @@ module gna_subgraph_write_tb;
     req_waiting = 0;
     error_response_due = 0;
     error_burst = -1;
+    error_array = -1;
     hold_seen = 0;
     batch_open = 0;
     feeding = 0;
@@ -614,6 +647,9 @@ module gna_subgraph_write_tb;
     step();
     wait_idle(complete ? "after the batch finish" : "after the stop");
     run_cycles(2);
+
+    // An error response after the finish still ends the batch short
+    if (write_errors_seen > 0) complete = 0;
 
     // Every burst must be whole and answered
     if (pending.size() > 0 || beats.size() > 0)
@@ -881,10 +917,30 @@ module gna_subgraph_write_tb;
     finish_test();
   endtask
 
+  // Run a batch in which the burst that holds one entry of an array fails
+  task automatic error_on_array(batch_options_t options, string name, int unsigned entry);
+    batch_plan batch = new_batch(options);
+    error_array = -1;
+    foreach (batch.arrays[a])
+      if (batch.arrays[a].name == name) error_array = a;
+    if (error_array < 0 || entry * batch.arrays[error_array].entry_bytes
+                           >= batch.arrays[error_array].data.size()) begin
+      fail($sformatf("bench: %s has no entry %0d", name, entry));
+      error_array = -1;
+      return;
+    end
+    error_offset = longint'(entry) * batch.arrays[error_array].entry_bytes;
+    run_batch(batch);
+    if (write_errors_seen != 1)
+      fail($sformatf("write_error_o pulsed %0d times for %s, expected once", write_errors_seen, name));
+    error_array = -1;
+  endtask
+
   task automatic test_write_error();
     batch_options_t options;
+    batch_plan batch;
     if (!selected("write_error")) return;
-    start_test("write_error", 400000);
+    start_test("write_error", 800000);
     options = random_options(2);
     options.weights = 1;
     options.seeds = 48;
@@ -896,8 +952,39 @@ module gna_subgraph_write_tb;
       fail($sformatf("write_error_o pulsed %0d times, expected once", write_errors_seen));
     error_burst = -1;
 
+    // Bursts of each hop's arrays, and vertex list bursts that begin with an
+    // entry assigned in hop 1 or hop 2
+    options = random_options(3);
+    options.weights = 1;
+    options.seeds = 40;
+    options.distinct = 40;
+    options.edges = '{pick(400, 600), pick(400, 600), pick(400, 600)};
+    options.new_vertices = '{100, 100, 60};
+    options.vertex_spare = 0;
+    options.edge_spare = '{20, 20, 20};
+    error_on_array(options, "seed map", pick(0, 20));
+    error_on_array(options, "vertex list", 48 + 16 * pick(0, 4));
+    error_on_array(options, "vertex list", 144 + 16 * pick(0, 5));
+    error_on_array(options, "row pointers of hop 1", pick(0, 30));
+    error_on_array(options, "column indices of hop 2", pick(0, 300));
+    error_on_array(options, "edge weights of hop 3", pick(0, 300));
+    error_on_array(options, "row pointers of hop 3", pick(0, 200));
+
     // The next batch runs in full
     run_batch(new_batch(random_options(2)));
+    finish_test();
+  endtask
+
+  task automatic test_data_error();
+    batch_options_t options;
+    if (!selected("data_error")) return;
+    start_test("data_error", 600000);
+    for (int unsigned b = 0; b < 4; b++) begin
+      options = random_options(pick(1, MaxHops));
+      options.zero_rows = b[0];
+      options.data_err_pct = b == 3 ? 40 : pick(2, 15);
+      run_batch(new_batch(options));
+    end
     finish_test();
   endtask
 
@@ -958,6 +1045,7 @@ module gna_subgraph_write_tb;
     test_backpressure();
     test_stop();
     test_write_error();
+    test_data_error();
     test_random();
 
     // Check the corners that a full run must reach
@@ -973,7 +1061,12 @@ module gna_subgraph_write_tb;
           "weights end mid-beat",
           "array across a 4 KiB boundary",
           "stop in mid-batch",
-          "error response"
+          "error response",
+          "write error in hop 0",
+          "write error in hop 1",
+          "write error in hop 2",
+          "write error in hop 3",
+          "result with a data error"
       };
       test = "corners";
       errors = 0;

@@ -19,6 +19,7 @@ package gna_subgraph_write_tb_pkg;
     hop_t hop;
     logic [7:0] weight;
     logic [PositionWidth-1:0] position;
+    data_err_e data_err;
   } result_t;
 
   // Shape of one generated batch
@@ -34,6 +35,7 @@ package gna_subgraph_write_tb_pkg;
     int unsigned vertex_spare;
     int edge_spare[MaxHops];
     bit page_end;
+    int unsigned data_err_pct;
   } batch_options_t;
 
   function automatic bit chance(int unsigned pct);
@@ -45,6 +47,9 @@ package gna_subgraph_write_tb_pkg;
     string name;
     longint unsigned base;
     int unsigned entry_bytes;
+    // Hop of every burst of the array, or -1 for the vertex list, whose bursts
+    // take the hop of their first entry
+    int hop;
     longint unsigned capacity_bytes;
     byte unsigned data[$];
     int unsigned producer[$];
@@ -53,8 +58,9 @@ package gna_subgraph_write_tb_pkg;
     int unsigned beats;
 
     function new(string array_name, longint unsigned array_base, int unsigned bytes_per_entry,
-                 longint unsigned capacity);
+                 longint unsigned capacity, int array_hop);
       name = array_name;
+      hop = array_hop;
       base = array_base;
       entry_bytes = bytes_per_entry;
       capacity_bytes = capacity * bytes_per_entry;
@@ -96,11 +102,13 @@ package gna_subgraph_write_tb_pkg;
     int unsigned edges[MaxHops+1];
     int edge_error_index;
     int unsigned edge_error_hop;
+    int unsigned data_errors;
     string model_error;
 
     function new();
       edge_error_index = -1;
       edge_error_hop = 0;
+      data_errors = 0;
       model_error = "";
     endfunction
 
@@ -113,6 +121,7 @@ package gna_subgraph_write_tb_pkg;
       for (int unsigned h = 1; h <= hops; h++)
         text = {text, $sformatf(" %0d/%0d", edges[h], cfg.hop[h-1].edge_capacity)};
       text = {text, $sformatf(", %0d results", results.size())};
+      if (data_errors > 0) text = {text, $sformatf(" (%0d with a data error)", data_errors)};
       if (edge_error_index >= 0)
         text = {text, $sformatf(", edge error at result %0d of hop %0d", edge_error_index,
                                  edge_error_hop)};
@@ -225,6 +234,29 @@ package gna_subgraph_write_tb_pkg;
         end
       end
     end
+
+    if (options.data_err_pct > 0) insert_data_errors(plan, options.data_err_pct);
+  endfunction
+
+  // Put results with a data error before some results of the stream. The
+  // write unit must drop them whatever their other fields say. None is fresh,
+  // because the table's local IDs would then skip one.
+  function automatic void insert_data_errors(batch_plan plan, int unsigned pct);
+    result_t stream[$] = plan.results;
+    plan.results.delete();
+    plan.data_errors = 0;
+    foreach (stream[i]) begin
+      while (chance(pct)) begin
+        result_t item = random_result(stream[i].hop);
+        data_err_e kinds[3] = '{DataRange, DataRowPtr, DataEdgeCap};
+        item.fresh = 0;
+        item.status = LookupOk;
+        item.data_err = kinds[$urandom_range(2)];
+        plan.results.push_back(item);
+        plan.data_errors++;
+      end
+      plan.results.push_back(stream[i]);
+    end
   endfunction
 
   function automatic result_t random_result(hop_t hop);
@@ -238,6 +270,7 @@ package gna_subgraph_write_tb_pkg;
     item.hop = hop;
     item.weight = 8'($urandom());
     item.position = $urandom();
+    item.data_err = DataOk;
     return item;
   endfunction
 
@@ -254,6 +287,7 @@ package gna_subgraph_write_tb_pkg;
     foreach (plan.edges[h]) plan.edges[h] = 0;
     foreach (plan.results[i]) begin
       result_t item = plan.results[i];
+      if (item.data_err != DataOk) continue;
       if (item.fresh) fresh++;
       if (item.hop == 0) plan.vertices[0] = fresh;
       else begin
@@ -361,20 +395,20 @@ package gna_subgraph_write_tb_pkg;
     plan.arrays.delete();
     plan.edge_error_index = -1;
     plan.model_error = "";
-    seed_map = new("seed map", plan.cfg.seed_map_addr, 4, plan.cfg.seed_count);
-    vertex_list = new("vertex list", plan.cfg.vertex_list_addr, 4, plan.cfg.vertex_capacity);
+    seed_map = new("seed map", plan.cfg.seed_map_addr, 4, plan.cfg.seed_count, 0);
+    vertex_list = new("vertex list", plan.cfg.vertex_list_addr, 4, plan.cfg.vertex_capacity, -1);
     plan.arrays.push_back(seed_map);
     plan.arrays.push_back(vertex_list);
     for (int unsigned h = 1; h <= hops; h++) begin
       row_ptr[h] = new($sformatf("row pointers of hop %0d", h), plan.cfg.hop[h-1].row_ptr_addr, 4,
-                       longint'(plan.cfg.vertex_capacity) + 1);
+                       longint'(plan.cfg.vertex_capacity) + 1, h);
       col_idx[h] = new($sformatf("column indices of hop %0d", h), plan.cfg.hop[h-1].col_idx_addr,
-                       4, plan.cfg.hop[h-1].edge_capacity);
+                       4, plan.cfg.hop[h-1].edge_capacity, h);
       plan.arrays.push_back(row_ptr[h]);
       plan.arrays.push_back(col_idx[h]);
       if (weights) begin
         weight[h] = new($sformatf("edge weights of hop %0d", h), plan.cfg.hop[h-1].edge_weight_addr,
-                        1, plan.cfg.hop[h-1].edge_capacity);
+                        1, plan.cfg.hop[h-1].edge_capacity, h);
         plan.arrays.push_back(weight[h]);
       end
       hop_edges[h] = 0;
@@ -386,6 +420,9 @@ package gna_subgraph_write_tb_pkg;
     foreach (plan.results[i]) begin
       result_t item = plan.results[i];
       int unsigned h = item.hop;
+
+      // A result with a data error leaves no trace in any array
+      if (item.data_err != DataOk) continue;
 
       // Open the arrays of a new hop with row pointer 0
       if (h != current_hop) begin
