@@ -132,6 +132,11 @@ module gna_subgraph_table_tb;
     item.hop = hop_t'($urandom());
     item.weight = 8'($urandom());
     item.position = $urandom();
+
+    // Carry a data error now and then: a range or row pointer error on an item
+    // without a key, an edge capacity error on a key, which is still looked up
+    item.data_err = DataOk;
+    if (chance(4)) item.data_err = has_key ? DataEdgeCap : (chance(50) ? DataRange : DataRowPtr);
     return item;
   endfunction
 
@@ -187,6 +192,10 @@ module gna_subgraph_table_tb;
                            where, result_bus.row_last, result_bus.hop, result_bus.weight,
                            result_bus.position, want.item.row_last, want.item.hop,
                            want.item.weight, want.item.position));
+    if (result_bus.data_err !== want.item.data_err)
+      model.fail($sformatf("%s: data_err %s, expected %s", where, result_bus.data_err.name(),
+                           want.item.data_err.name()));
+    else if (want.item.data_err != DataOk) model.hit($sformatf("data error %s", want.item.data_err.name()));
     if (result_bus.status !== want.status)
       model.fail($sformatf("%s: status %s, expected %s", where, result_bus.status.name(),
                            want.status.name()));
@@ -390,8 +399,9 @@ module gna_subgraph_table_tb;
       key_bus.hop <= presented.hop;
       key_bus.weight <= presented.weight;
       key_bus.position <= presented.position;
-      key_bus.data_err <= DataOk;
+      key_bus.data_err <= presented.data_err;
     end else begin
+      key_bus.data_err <= data_err_e'($urandom());
       key_bus.has_key <= 1'($urandom());
       key_bus.key <= random_key();
     end
@@ -1186,7 +1196,10 @@ module gna_subgraph_table_tb;
           "overflow",
           "vertex capacity",
           "vertex capacity reached",
-          "capacity with the stash full"
+          "capacity with the stash full",
+          "data error DataRange",
+          "data error DataRowPtr",
+          "data error DataEdgeCap"
       };
       model.test = "corners";
       model.errors = 0;

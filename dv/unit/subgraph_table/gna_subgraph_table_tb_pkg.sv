@@ -23,6 +23,7 @@ package gna_subgraph_table_tb_pkg;
     hop_t hop;
     logic [7:0] weight;
     logic [PositionWidth-1:0] position;
+    data_err_e data_err;
   } table_item_t;
 
   // One result expected on the local interface
