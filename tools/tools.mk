@@ -96,6 +96,9 @@ eq_run = $(PYTHON) tools/eqcheck.py --out $(1) --units $(2) $(addprefix --netlis
 # Simulation command that takes a file list as its last word
 SIM_CMD_FILELIST = $(SIM_TOOL) sim --top gna_tb --cache $(abspath $(BUILD)/sim-cache) $(SIM_RANDOM_STATE) -f
 
+# Simulation of a unit testbench, completed with -f LIST --top TOP --seed N +test=NAME
+SIM_UNIT_CMD = $(SIM_TOOL) sim --cache $(abspath $(BUILD)/sim-cache)
+
 # Gate-level simulation of the synthesized top: four-state from X, timing
 # paths and checks off, with the platform's RVT cell models
 GL_PLATFORM ?= $(FLOW_HOME)/platforms/asap7
