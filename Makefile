@@ -110,7 +110,8 @@ datasets: $(BUILD)/tb.f
 
 # Deliberate test bugs, each against its catching test
 mutants: | $(BUILD)
-	SIM_CMD_FILELIST="$(SIM_CMD_FILELIST)" $(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants
+	SIM_CMD_FILELIST="$(SIM_CMD_FILELIST)" SIM_UNIT_CMD="$(SIM_UNIT_CMD)" \
+	  $(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants
 
 # Unit testbenches of the memory interface, the FIFO, the SIMD core and the
 # subgraph table and write unit, the core and the subgraph units both from
@@ -159,6 +160,12 @@ formal:
 # the GNN engine's units, so its units replace those of SYNTH_UNITS
 ifeq ($(SYNTH_FILES),$(SUBGRAPH_F))
 SYNTH_UNITS = $(SUBGRAPH_UNITS)
+endif
+
+# Layouts and equivalence checks of the subgraph units read the same list.
+# A list that mixes them with the GNN engine's units is not supported.
+ifneq ($(filter $(SUBGRAPH_UNITS),$(PNR_UNITS) $(EQ_UNITS)),)
+SYNTH_FILES := $(SUBGRAPH_F)
 endif
 
 # Full-size synthesis and timing, see tools/README.rst

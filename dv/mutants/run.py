@@ -13,17 +13,25 @@ A test of the form eqy:MODULE is an equivalence proof instead of a case: the
 mutated module is compared with the original by the open equivalence checker
 (command in EQY_CMD, eqy by default) and the row counts only if the proof
 passes. It is meant for faults that no stimulus can reveal.
+
+A test of the form unit:BENCH:TEST runs one test of a unit testbench (BENCH
+gna_NAME_tb, file list dv/unit/NAME/NAME.f) with the simulator command in
+SIM_UNIT_CMD, which takes the file list, top, seed and test after it. The
+mutant is killed when the bench started and then failed: a FAIL line of the
+bench, its cycle watchdog or a failed assertion.
 """
 
 import argparse
 import os
 import pathlib
+import shlex
 import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 COLUMNS = ["id", "file", "line", "kind", "operator", "old", "new", "test", "note"]
+UNIT_SEED = 1
 
 
 def read_table():
@@ -63,11 +71,53 @@ def mutate(row, build):
     folder.mkdir(parents=True, exist_ok=True)
     copy = folder / source.name
     copy.write_text("".join(lines))
-    flat = flat_list("rtl/gna.f", "rtl/gna_checkers.f", "dv/tb/tb.f")
+    if row["test"].startswith("unit:"):
+        lists = [str(unit_list(unit_bench(row["test"])[0]).relative_to(ROOT))]
+    else:
+        lists = ["rtl/gna.f", "rtl/gna_checkers.f", "dv/tb/tb.f"]
+    flat = flat_list(*lists)
+    if str(source) not in flat:
+        return None, "not in %s" % " ".join(lists)
     flat = [str(copy) if line == str(source) else line for line in flat]
     filelist = folder / "tb.f"
     filelist.write_text("\n".join(flat) + "\n")
     return filelist, None
+
+
+def unit_bench(test):
+    """Split unit:BENCH:TEST into the bench's top and its test."""
+    _, bench, name = test.split(":", 2)
+    return bench, name
+
+
+def unit_list(bench):
+    name = bench[len("gna_"):-len("_tb")]
+    return ROOT / "dv" / "unit" / name / ("%s.f" % name)
+
+
+def run_unit(row, filelist, build, timeout):
+    bench, name = unit_bench(row["test"])
+    if "SIM_UNIT_CMD" not in os.environ:
+        return "not run (SIM_UNIT_CMD is not set)"
+    command = shlex.split(os.environ["SIM_UNIT_CMD"]) + [
+        "-f", str(filelist), "--top", bench, "--seed", str(UNIT_SEED), "+test=%s" % name]
+    log = build / row["id"] / "unit.log"
+    try:
+        proc = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=timeout,
+                              check=False)
+    except subprocess.TimeoutExpired:
+        return "time-out"
+    text = proc.stdout + proc.stderr
+    log.write_text(text)
+    lines = text.splitlines()
+    if not any(line.startswith("%s: start" % bench) for line in lines):
+        return "build error"
+    failed = any(line.startswith("FAIL ") for line in lines) or "[ProcAssertFail]" in text
+    if proc.returncode != 0 and failed:
+        return "killed"
+    if proc.returncode == 0 and any(line.startswith("PASS %s" % bench) for line in lines):
+        return "survived"
+    return "no verdict (exit %d, see %s)" % (proc.returncode, log)
 
 
 def run_case(row, case, filelist, build, timeout):
@@ -159,6 +209,15 @@ def main():
                                              row["test"], outcome), flush=True)
             if outcome == "proven equivalent":
                 proven += 1
+            else:
+                survived += 1
+            continue
+        if row["test"].startswith("unit:"):
+            outcome = run_unit(row, filelist, build, args.timeout)
+            print("%s %s:%s %s -> %s: %s" % (row["id"], row["file"], row["line"], row["operator"],
+                                             row["test"], outcome), flush=True)
+            if outcome == "killed":
+                killed += 1
             else:
                 survived += 1
             continue
