@@ -154,7 +154,8 @@ formal:
 	cd formal/mem && sby -f id_pool.sby -d $(CURDIR)/$(BUILD)/formal/id_pool prove
 	cd formal/comb && for task in prove prove_small cover_groups cover_early cover_hold; do \
 	  sby -f feed.sby -d $(CURDIR)/$(BUILD)/formal/feed_$$task $$task || exit 1; done
-	cd formal/subgraph && sby -f table.sby -d $(CURDIR)/$(BUILD)/formal/table_bmc bmc
+	cd formal/subgraph && for task in prove cover; do \
+	  sby -f table.sby -d $(CURDIR)/$(BUILD)/formal/table_$$task $$task || exit 1; done
 
 # The subgraph engine is synthesized from its own list, which holds none of
 # the GNN engine's units, so its units replace those of SYNTH_UNITS
