@@ -47,6 +47,9 @@ utilization_gna_comb_bypass = 30
 utilization_gna_comb_deskew = 40
 utilization_gna_comb_fetch = 20
 utilization_gna_comb_pe = 20
+# The table's 136 macros fill most of the core. At 40 they were packed edge to
+# edge and the router left 17,303 violations at their M4 pins.
+utilization_gna_subgraph_table = 20
 
 # Clock-tree insertion delay of the combination engine's modules in ps, the
 # least at the register clock pins over WC and BC (at BC in every module), as
@@ -92,11 +95,12 @@ density_gna_gather = 0.60
 
 # Units whose macros are moved after macro placement so that their M4 pins
 # lie between the M5 tracks
-align_macros = gna_gather gna_comb_out gna_comb_wbuf gna_edge gna_sched
+align_macros = gna_gather gna_comb_out gna_comb_wbuf gna_edge gna_sched \
+  gna_subgraph_table gna_subgraph_write
 
 # Units whose regfile macros get an M5 blockage over the strip between their
 # M4 pins and obstruction before global routing
-block_pin_strips = gna_gather gna_comb_wbuf gna_edge
+block_pin_strips = gna_gather gna_comb_wbuf gna_edge gna_subgraph_table gna_subgraph_write
 
 # Hold repair aims 20 ps past zero in gna_gather, where detailed routing
 # moved the hold of a register's path into a fakeram7 data pin by over 12 ps
@@ -105,6 +109,7 @@ hold_margin_gna_gather = 20
 # A wider halo where the channels between regfile macros ran out of tracks at
 # their pins
 halo_gna_comb_wbuf = 10 10
+halo_gna_subgraph_table = 10 10
 
 # A wider hold margin where detailed routing took up to 17 ps of hold slack
 # from the write data pins of the regfile macros
@@ -144,6 +149,11 @@ clock_latency_gna_simd_requant = 45
 clock_latency_gna_simd_bias = 89
 # Layout at 224, 181.8 ps
 clock_latency_gna_simd_final = 181
+
+# 0.85 of the clock-tree stage at 0 at a utilization of 40, 217.4 ps
+clock_latency_gna_subgraph_table = 184
+# 0.85 of the clock-tree stage at 0, 96.8 ps
+clock_latency_gna_subgraph_write = 82
 
 # Stop a unit without a figure rather than lay it out at 0
 ifeq ($(strip $(clock_latency_$(PNR_UNIT))),)
