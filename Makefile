@@ -135,7 +135,8 @@ datasets: $(BUILD)/tb.f
 
 # Deliberate test bugs, each against its catching test
 mutants: | $(BUILD)
-	SIM_CMD_FILELIST="$(SIM_CMD_FILELIST)" $(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants
+	SIM_CMD_FILELIST="$(SIM_CMD_FILELIST)" SIM_UNIT_CMD="$(SIM_UNIT_CMD)" \
+	  $(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants
 
 # Unit testbenches of the memory interface, the FIFO, the SIMD core and the
 # subgraph table, write unit and walk, the core and the subgraph units both
@@ -184,12 +185,19 @@ formal:
 	cd formal/mem && sby -f id_pool.sby -d $(CURDIR)/$(BUILD)/formal/id_pool prove
 	cd formal/comb && for task in prove prove_small cover_groups cover_early cover_hold; do \
 	  sby -f feed.sby -d $(CURDIR)/$(BUILD)/formal/feed_$$task $$task || exit 1; done
-	cd formal/subgraph && sby -f table.sby -d $(CURDIR)/$(BUILD)/formal/table_bmc bmc
+	cd formal/subgraph && for task in prove cover; do \
+	  sby -f table.sby -d $(CURDIR)/$(BUILD)/formal/table_$$task $$task || exit 1; done
 
 # The subgraph engine is synthesized from its own list, which holds none of
 # the GNN engine's units, so its units replace those of SYNTH_UNITS
 ifeq ($(SYNTH_FILES),$(SUBGRAPH_F))
 SYNTH_UNITS = $(SUBGRAPH_UNITS)
+endif
+
+# Layouts and equivalence checks of the subgraph units read the same list.
+# A list that mixes them with the GNN engine's units is not supported.
+ifneq ($(filter $(SUBGRAPH_UNITS),$(PNR_UNITS) $(EQ_UNITS)),)
+SYNTH_FILES := $(SUBGRAPH_F)
 endif
 
 # Full-size synthesis and timing, see tools/README.rst
