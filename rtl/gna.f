@@ -19,6 +19,11 @@ rtl/lib/gna_fifo.sv
 rtl/lib/gna_clock_gate.sv
 rtl/lib/gna_reset_sync.sv
 rtl/lib/gna_ctrl_pipe.sv
+rtl/cmd/gna_cmd_apb.sv
+rtl/cmd/gna_cmd_ring.sv
+rtl/cmd/gna_cmd_irq.sv
+rtl/cmd/gna_cmd_status_write.sv
+rtl/cmd/gna_cmd_error.sv
 rtl/cmd/gna_cmd_decode.sv
 rtl/cmd/gna_cmd_counters.sv
 rtl/cmd/gna_cmd.sv

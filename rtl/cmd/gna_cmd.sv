@@ -42,27 +42,30 @@ module gna_cmd
     ST_START,
     ST_RUN,
     ST_DRAIN,
-    ST_STATUS_REQ,
-    ST_STATUS_DATA,
-    ST_STATUS_WAIT,
+    ST_STATUS,
     ST_FINISH
   } state_e;
 
   state_e state_q;
 
   // Host-visible registers
-  logic enable_q;
-  logic [1:0] irq_status_q;
-  logic [1:0] irq_enable_q;
-  logic [AddrWidth-1:8] ring_base_q;
-  logic [15:0] ring_size_q;
-  logic [15:0] head_q;
-  logic [15:0] tail_q;
-  logic err_valid_q;
-  err_code_e err_code_q;
-  client_e err_client_q;
-  addr_t err_addr_q;
-  logic [15:0] err_index_q;
+  logic enable;
+  logic [1:0] irq_status;
+  logic [1:0] irq_enable;
+  logic [31:0] ring_base_lo;
+  logic [31:0] ring_base_hi;
+  logic [15:0] ring_size;
+  logic [15:0] head;
+  logic [15:0] tail;
+  logic ring_empty;
+  logic ring_pending;
+  addr_t ring_fetch_addr;
+  logic err_valid;
+  logic [3:0] err_code;
+  logic [2:0] err_client;
+  logic [1:0] err_hop;
+  addr_t err_addr;
+  logic [15:0] err_index;
   logic [31:0] share_q;
   logic [31:0] quota_q;
 
@@ -84,25 +87,71 @@ module gna_cmd
   // APB access decode
   logic apb_access;
   logic apb_write;
-  logic write_ctrl;
   logic abort_req;
   logic clear_error;
   logic clear_counters;
   logic busy;
+  logic [31:0] read_data;
+  logic read_mapped;
 
   assign busy = (state_q != ST_IDLE);
 
   // Clock request: a job runs, the control is on its way to the units, the
   // ring has work, or an APB access starts
-  assign active_o = busy || psel_i || ctrl.ctrl_pending
-      || (enable_q && !err_valid_q && (ring_size_q != '0) && (head_q != tail_q));
-  assign apb_access = psel_i && penable_i && rst_ni;
-  assign apb_write = apb_access && pwrite_i;
-  assign write_ctrl = apb_write && (paddr_i == RegCtrl);
-  assign abort_req = write_ctrl && pwdata_i[1];
-  assign clear_error = write_ctrl && pwdata_i[2] && !busy;
-  assign clear_counters = write_ctrl && pwdata_i[3];
-  assign pready_o = rst_ni;
+  assign active_o = busy || psel_i || ctrl.ctrl_pending || (enable && !err_valid && ring_pending);
+
+  gna_cmd_apb #(
+      .CtrlOffset(RegCtrl)
+  ) u_apb (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .psel_i          (psel_i),
+      .penable_i       (penable_i),
+      .pwrite_i        (pwrite_i),
+      .paddr_i         (paddr_i),
+      .pwdata_i        (pwdata_i),
+      .pready_o        (pready_o),
+      .prdata_o        (prdata_o),
+      .pslverr_o       (pslverr_o),
+      .busy_i          (busy),
+      .read_data_i     (read_data),
+      .read_mapped_i   (read_mapped),
+      .access_o        (apb_access),
+      .write_o         (apb_write),
+      .enable_o        (enable),
+      .abort_o         (abort_req),
+      .clear_error_o   (clear_error),
+      .clear_counters_o(clear_counters)
+  );
+
+  // Descriptor ring
+  logic job_done;
+
+  assign job_done = (state_q == ST_FINISH);
+
+  gna_cmd_ring #(
+      .DescShift   (8),
+      .BaseLoOffset(RegRingBaseLo),
+      .BaseHiOffset(RegRingBaseHi),
+      .SizeOffset  (RegRingSize),
+      .TailOffset  (RegRingTail)
+  ) u_ring (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .write_i     (apb_write),
+      .addr_i      (paddr_i),
+      .wdata_i     (pwdata_i),
+      .busy_i      (busy),
+      .advance_i   (job_done),
+      .base_lo_o   (ring_base_lo),
+      .base_hi_o   (ring_base_hi),
+      .size_o      (ring_size),
+      .head_o      (head),
+      .tail_o      (tail),
+      .empty_o     (ring_empty),
+      .pending_o   (ring_pending),
+      .fetch_addr_o(ring_fetch_addr)
+  );
 
   // Engine activity
   logic agg_busy;
@@ -209,25 +258,39 @@ module gna_cmd
 
   always_comb begin
     status_beat = '0;
-    status_beat[256+:32] = {1'b1, 20'd0, err_client_q, 4'd0, err_code_q};
+    status_beat[256+:32] = {1'b1, 20'd0, err_client, 4'd0, err_code};
     status_beat[288+:32] = job_tiles_q;
-    status_beat[320+:32] = err_addr_q[31:0];
-    status_beat[352+:32] = {24'd0, err_addr_q[AddrWidth-1:32]};
+    status_beat[320+:32] = err_addr[31:0];
+    status_beat[352+:32] = {24'd0, err_addr[AddrWidth-1:32]};
     status_beat[384+:32] = job_agg_q;
     status_beat[416+:32] = job_comb_q;
-    if (!err_valid_q) begin
+    if (!err_valid) begin
       status_beat[256+:32] = 32'h8000_0000;
       status_beat[320+:64] = '0;
     end
   end
 
-  assign status_wr.req_valid = (state_q == ST_STATUS_REQ);
-  assign status_wr.req_addr = desc_addr_q + AddrWidth'(StatusBeat * BeatBytes);
-  assign status_wr.req_beats_m1 = '0;
-  assign status_wr.data_valid = (state_q == ST_STATUS_DATA);
-  assign status_wr.data = status_beat;
-  assign status_wr.strb = {{32{1'b1}}, {32{1'b0}}};
-  assign status_wr.data_last = 1'b1;
+  logic  status_posted;
+  logic  status_done;
+  logic  status_failed;
+  logic  status_request;
+  addr_t status_addr;
+
+  assign status_addr = desc_addr_q + AddrWidth'(StatusBeat * BeatBytes);
+
+  gna_cmd_status_write u_status (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .active_i (state_q == ST_STATUS),
+      .addr_i   (status_addr),
+      .data_i   (status_beat),
+      .strb_i   ({{32{1'b1}}, {32{1'b0}}}),
+      .posted_o (status_posted),
+      .request_o(status_request),
+      .done_o   (status_done),
+      .failed_o (status_failed),
+      .wr       (status_wr)
+  );
 
   // Sequencer
   always_ff @(posedge clk_i) begin
@@ -241,13 +304,11 @@ module gna_cmd
       run_count_q <= '0;
       bias_issued_q <= '0;
       bias_received_q <= '0;
-      head_q <= '0;
     end else begin
       unique case (state_q)
         ST_IDLE: begin
-          if (enable_q && !err_valid_q && (ring_size_q != '0) && (head_q != tail_q)
-              && !ctrl.ctrl_pending) begin
-            desc_addr_q <= {ring_base_q, 8'd0} + AddrWidth'({head_q, 8'd0});
+          if (enable && !err_valid && ring_pending && !ctrl.ctrl_pending) begin
+            desc_addr_q <= ring_fetch_addr;
             beats_seen_q <= '0;
             fetch_failed_q <= 1'b0;
             state_q <= ST_FETCH;
@@ -275,7 +336,7 @@ module gna_cmd
 
         ST_DECIDE: begin
           if (desc_invalid) begin
-            state_q <= ST_STATUS_REQ;
+            state_q <= ST_STATUS;
           end else if (combine_first) begin
             cfg_q   <= transform_cfg;
             state_q <= ST_START;
@@ -315,7 +376,7 @@ module gna_cmd
               bias_received_q <= '0;
               state_q <= ST_BIAS;
             end else begin
-              state_q <= ST_STATUS_REQ;
+              state_q <= ST_STATUS;
             end
           end
         end
@@ -324,30 +385,17 @@ module gna_cmd
           if (run_count_q != RunCountWidth'(DrainGuardCycles)) begin
             run_count_q <= run_count_q + RunCountWidth'(1);
           end else if (all_idle) begin
-            state_q <= fetch_failed_q ? ST_FINISH : ST_STATUS_REQ;
+            state_q <= fetch_failed_q ? ST_FINISH : ST_STATUS;
           end
         end
 
-        ST_STATUS_REQ: begin
-          if (status_wr.req_ready) begin
-            state_q <= ST_STATUS_DATA;
-          end
-        end
-
-        ST_STATUS_DATA: begin
-          if (status_wr.data_ready) begin
-            state_q <= ST_STATUS_WAIT;
-          end
-        end
-
-        ST_STATUS_WAIT: begin
-          if (status_wr.rsp_valid) begin
+        ST_STATUS: begin
+          if (status_done) begin
             state_q <= ST_FINISH;
           end
         end
 
         ST_FINISH: begin
-          head_q  <= (head_q == ring_size_q - 16'd1) ? '0 : head_q + 16'd1;
           stop_q  <= 1'b0;
           state_q <= ST_IDLE;
         end
@@ -404,97 +452,84 @@ module gna_cmd
   end
 
   // First error of a job, kept until cleared
-  logic status_failed;
+  logic err_seen;
+  logic [3:0] err_seen_code;
+  logic [2:0] err_seen_client;
+  addr_t err_seen_addr;
 
-  assign status_failed = (state_q == ST_STATUS_WAIT) && status_wr.rsp_valid && status_wr.rsp_err;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || clear_error) begin
-      err_valid_q  <= 1'b0;
-      err_code_q   <= ERR_NONE;
-      err_client_q <= CLIENT_DESC;
-      err_addr_q   <= '0;
-      err_index_q  <= '0;
-    end else if (!err_valid_q && busy) begin
-      if (ctrl.mem_err_valid && (abortable || state_q inside {ST_STATUS_DATA, ST_STATUS_WAIT})) begin
-        err_valid_q  <= 1'b1;
-        err_code_q   <= ctrl.mem_err_code;
-        err_client_q <= ctrl.mem_err_client;
-        err_addr_q   <= ctrl.mem_err_addr;
-        err_index_q  <= head_q;
-      end else if (status_failed) begin
-        err_valid_q  <= 1'b1;
-        err_code_q   <= ERR_WR_SLVERR;
-        err_client_q <= CLIENT_STATUS;
-        err_addr_q   <= status_wr.req_addr;
-        err_index_q  <= head_q;
-      end else if (abortable && ctrl.edge_err_valid) begin
-        err_valid_q  <= 1'b1;
-        err_code_q   <= ctrl.edge_err_code;
-        err_client_q <= CLIENT_EDGE;
-        err_addr_q   <= ctrl.edge_err_addr;
-        err_index_q  <= head_q;
-      end else if (abortable && abort_req) begin
-        err_valid_q  <= 1'b1;
-        err_code_q   <= ERR_ABORT;
-        err_client_q <= CLIENT_HOST;
-        err_addr_q   <= desc_addr_q;
-        err_index_q  <= head_q;
-      end else if (invalid_now) begin
-        err_valid_q  <= 1'b1;
-        err_code_q   <= ERR_DESCRIPTOR;
-        err_client_q <= CLIENT_CMD;
-        err_addr_q   <= desc_addr_q;
-        err_index_q  <= head_q;
-      end
+  always_comb begin
+    err_seen = busy;
+    err_seen_code = ERR_ABORT;
+    err_seen_client = CLIENT_HOST;
+    err_seen_addr = desc_addr_q;
+    if (ctrl.mem_err_valid && (abortable || status_posted)) begin
+      err_seen_code   = ctrl.mem_err_code;
+      err_seen_client = ctrl.mem_err_client;
+      err_seen_addr   = ctrl.mem_err_addr;
+    end else if (status_failed) begin
+      err_seen_code   = ERR_WR_SLVERR;
+      err_seen_client = CLIENT_STATUS;
+      err_seen_addr   = status_addr;
+    end else if (abortable && ctrl.edge_err_valid) begin
+      err_seen_code   = ctrl.edge_err_code;
+      err_seen_client = CLIENT_EDGE;
+      err_seen_addr   = ctrl.edge_err_addr;
+    end else if (abortable && abort_req) begin
+      err_seen_code = ERR_ABORT;
+    end else if (invalid_now) begin
+      err_seen_code   = ERR_DESCRIPTOR;
+      err_seen_client = CLIENT_CMD;
+    end else begin
+      err_seen = 1'b0;
     end
   end
 
-  // Host registers
-  logic job_done;
+  gna_cmd_error u_error (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (clear_error),
+      .capture_i(err_seen),
+      .code_i   (err_seen_code),
+      .client_i (err_seen_client),
+      .hop_i    (2'd0),
+      .addr_i   (err_seen_addr),
+      .index_i  (head),
+      .valid_o  (err_valid),
+      .code_o   (err_code),
+      .client_o (err_client),
+      .hop_o    (err_hop),
+      .addr_o   (err_addr),
+      .index_o  (err_index)
+  );
 
-  assign job_done = (state_q == ST_FINISH);
+  // Interrupt
+  gna_cmd_irq #(
+      .StatusOffset(RegIrqStatus),
+      .EnableOffset(RegIrqEnable)
+  ) u_irq (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .write_i (apb_write),
+      .addr_i  (paddr_i),
+      .wdata_i (pwdata_i[1:0]),
+      .done_i  (job_done && !err_valid),
+      .error_i (job_done && err_valid),
+      .status_o(irq_status),
+      .enable_o(irq_enable),
+      .irq_o   (irq_o)
+  );
 
+  // Memory settings
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      enable_q <= 1'b0;
-      irq_status_q <= '0;
-      irq_enable_q <= '0;
-      ring_base_q <= '0;
-      ring_size_q <= '0;
-      tail_q <= '0;
       share_q <= ArbShareReset;
       quota_q <= RdQuotaReset;
-    end else begin
-      if (apb_write) begin
-        unique case (paddr_i)
-          RegCtrl: enable_q <= pwdata_i[0];
-          RegIrqEnable: irq_enable_q <= pwdata_i[1:0];
-          RegRingBaseLo: if (!busy) ring_base_q[31:8] <= pwdata_i[31:8];
-          RegRingBaseHi: if (!busy) ring_base_q[AddrWidth-1:32] <= pwdata_i[AddrWidth-33:0];
-          RegRingSize: if (!busy) ring_size_q <= pwdata_i[15:0];
-          RegRingTail: tail_q <= pwdata_i[15:0];
-          RegArbShare: share_q <= pwdata_i;
-          RegRdQuota: quota_q <= pwdata_i;
-          default: ;
-        endcase
-      end
-
-      // Interrupt causes, cleared by writing one
-      if (apb_write && (paddr_i == RegIrqStatus)) begin
-        irq_status_q <= irq_status_q & ~pwdata_i[1:0];
-      end
-      if (job_done) begin
-        if (err_valid_q) begin
-          irq_status_q[1] <= 1'b1;
-        end else begin
-          irq_status_q[0] <= 1'b1;
-        end
-      end
+    end else if (apb_write && (paddr_i == RegArbShare)) begin
+      share_q <= pwdata_i;
+    end else if (apb_write && (paddr_i == RegRdQuota)) begin
+      quota_q <= pwdata_i;
     end
   end
-
-  assign irq_o = rst_ni && |(irq_status_q & irq_enable_q);
 
   // Performance counters
   logic [NumCounters-1:0][31:0] counters;
@@ -521,8 +556,6 @@ module gna_cmd
 
   // Register reads
   logic [15:0][31:0] counter_words;
-  logic [31:0] read_data;
-  logic read_mapped;
   logic [1:0] pass_field;
   logic [11:0] counter_offset;
 
@@ -541,19 +574,19 @@ module gna_cmd
     read_mapped = 1'b1;
     unique case (paddr_i)
       RegId: read_data = BlockId;
-      RegCtrl: read_data = {31'd0, enable_q};
-      RegStatus: read_data = {26'd0, pass_field, 1'b0, (head_q == tail_q), err_valid_q, busy};
-      RegIrqStatus: read_data = {30'd0, irq_status_q};
-      RegIrqEnable: read_data = {30'd0, irq_enable_q};
-      RegRingBaseLo: read_data = {ring_base_q[31:8], 8'd0};
-      RegRingBaseHi: read_data = {24'd0, ring_base_q[AddrWidth-1:32]};
-      RegRingSize: read_data = {16'd0, ring_size_q};
-      RegRingHead: read_data = {16'd0, head_q};
-      RegRingTail: read_data = {16'd0, tail_q};
-      RegErrCode: read_data = {21'd0, err_client_q, 4'd0, err_code_q};
-      RegErrAddrLo: read_data = err_addr_q[31:0];
-      RegErrAddrHi: read_data = {24'd0, err_addr_q[AddrWidth-1:32]};
-      RegErrIndex: read_data = {16'd0, err_index_q};
+      RegCtrl: read_data = {31'd0, enable};
+      RegStatus: read_data = {26'd0, pass_field, 1'b0, ring_empty, err_valid, busy};
+      RegIrqStatus: read_data = {30'd0, irq_status};
+      RegIrqEnable: read_data = {30'd0, irq_enable};
+      RegRingBaseLo: read_data = ring_base_lo;
+      RegRingBaseHi: read_data = ring_base_hi;
+      RegRingSize: read_data = {16'd0, ring_size};
+      RegRingHead: read_data = {16'd0, head};
+      RegRingTail: read_data = {16'd0, tail};
+      RegErrCode: read_data = {21'd0, err_client, 4'd0, err_code};
+      RegErrAddrLo: read_data = err_addr[31:0];
+      RegErrAddrHi: read_data = {24'd0, err_addr[AddrWidth-1:32]};
+      RegErrIndex: read_data = {16'd0, err_index};
       RegArbShare: read_data = share_q;
       RegRdQuota: read_data = quota_q;
       default: begin
@@ -566,9 +599,6 @@ module gna_cmd
       end
     endcase
   end
-
-  assign prdata_o  = (apb_access && !pwrite_i) ? read_data : '0;
-  assign pslverr_o = apb_access && !read_mapped;
 
   // Control broadcast
   function automatic logic [6:0] clamp_quota(input logic [6:0] quota);
@@ -605,6 +635,6 @@ module gna_cmd
   assign ctrl.mem_cfg.quota_weight = clamp_quota(quota_q[22:16]);
 
   logic unused_apb;
-  assign unused_apb = ^{pstrb_i, pprot_i};
+  assign unused_apb = ^{pstrb_i, pprot_i, apb_access, status_request, err_hop};
 
 endmodule
