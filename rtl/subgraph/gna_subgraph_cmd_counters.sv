@@ -125,11 +125,11 @@ module gna_subgraph_cmd_counters
 
   logic armed_q;
   logic open_q;
-  logic commit_q;
   logic span_open;
   logic span_start;
   logic client_beat;
-  logic [SpanCounters-1:0][31:0] pending_q;
+  // Running sums of the span
+  logic [SpanCounters-1:0][31:0] running_q;
   logic [SpanCounters-1:0][31:0] span_increment;
   logic [IdCountWidth-1:0] limit_use;
 
@@ -157,23 +157,44 @@ module gna_subgraph_cmd_counters
     end
   end
 
+  // Run each sum through the span and move the part up to the last beat into
+  // the counter, two cycles later. Taking differences of the running sum
+  // keeps every select behind the adders.
+  logic commit_q;
+  logic add_q;
+  logic [SpanCounters-1:0][31:0] base_q;
+  logic [SpanCounters-1:0][31:0] delta_q;
+  logic [SpanCounters-1:0][31:0] span_count_q;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_q) begin
-      commit_q  <= 1'b0;
-      pending_q <= '0;
+      commit_q <= 1'b0;
+      add_q <= 1'b0;
+      running_q <= '0;
+      base_q <= '0;
+      delta_q <= '0;
+      span_count_q <= '0;
     end else begin
       commit_q <= span_open && client_beat;
+      add_q <= commit_q;
       for (int unsigned index = 0; index < SpanCounters; index++) begin
+        if (span_open) begin
+          running_q[index] <= running_q[index] + span_increment[index];
+        end
         if (span_start || commit_q) begin
-          pending_q[index] <= span_increment[index];
-        end else if (span_open) begin
-          pending_q[index] <= pending_q[index] + span_increment[index];
+          base_q[index] <= running_q[index];
+        end
+        if (commit_q) begin
+          delta_q[index] <= running_q[index] - base_q[index];
+        end
+        if (add_q) begin
+          span_count_q[index] <= span_count_q[index] + delta_q[index];
         end
       end
     end
   end
 
-  // Increment of each counter this cycle
+  // Increment of each other counter this cycle
   logic [SgNumCounters-1:0][31:0] increment;
   logic [31:0] read_bytes;
 
@@ -182,10 +203,6 @@ module gna_subgraph_cmd_counters
   always_comb begin
     increment = '0;
     increment[SG_CNT_CYCLES] = 32'(busy_q);
-    increment[SG_CNT_SPAN_CYCLES] = commit_q ? pending_q[SpanCycles] : 32'd0;
-    increment[SG_CNT_ID_USE] = commit_q ? pending_q[SpanIdUse] : 32'd0;
-    increment[SG_CNT_SPAN_LOOKUPS] = commit_q ? pending_q[SpanLookups] : 32'd0;
-    increment[SG_CNT_LIMIT_USE] = commit_q ? pending_q[SpanLimitUse] : 32'd0;
     increment[SG_CNT_LOOKUPS] = 32'(lookup_q);
     increment[SG_CNT_RD_BYTES_DESC] =
         (rd_client_q == ClientWidth'(SgReaderDesc)) ? read_bytes : 32'd0;
@@ -220,6 +237,12 @@ module gna_subgraph_cmd_counters
     end
   end
 
-  assign count_o = count_q;
+  always_comb begin
+    count_o = count_q;
+    count_o[SG_CNT_SPAN_CYCLES] = span_count_q[SpanCycles];
+    count_o[SG_CNT_ID_USE] = span_count_q[SpanIdUse];
+    count_o[SG_CNT_SPAN_LOOKUPS] = span_count_q[SpanLookups];
+    count_o[SG_CNT_LIMIT_USE] = span_count_q[SpanLimitUse];
+  end
 
 endmodule
