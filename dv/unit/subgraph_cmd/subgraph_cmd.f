@@ -1,0 +1,3 @@
+-f rtl/subgraph/subgraph.f
+-f rtl/subgraph/subgraph_checkers.f
+dv/unit/subgraph_cmd/gna_subgraph_cmd_tb.sv
