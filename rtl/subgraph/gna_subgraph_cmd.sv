@@ -434,87 +434,36 @@ module gna_subgraph_cmd
     end
   end
 
-  // First error of a batch, the lowest code of a cycle
-  logic mem_err_seen;
-  logic err_seen;
-  logic [3:0] err_seen_code;
-  logic [2:0] err_seen_client;
-  hop_t err_seen_hop;
-  addr_t err_seen_addr;
-  hop_t write_hop_q;
-  hop_t mem_err_hop;
-
-  // Keep the hop of the write unit's last failing burst, since its report and
-  // gna_mem's need not fall in one cycle
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      write_hop_q <= '0;
-    end else if (write_error_i) begin
-      write_hop_q <= write_error_hop_i;
-    end
-  end
-
-  always_comb begin
-    unique case (mem_ctrl.err_client)
-      CLIENT_EDGE, CLIENT_GATHER: mem_err_hop = mem_ctrl.err_tag[TagHopLsb+:HopWidth];
-      CLIENT_WRITE: mem_err_hop = write_error_i ? write_error_hop_i : write_hop_q;
-      default: mem_err_hop = '0;
-    endcase
-  end
-
-  assign mem_err_seen = mem_ctrl.err_valid && busy;
-
-  always_comb begin
-    err_seen = 1'b1;
-    err_seen_code = ErrAbort;
-    err_seen_client = SgClientHost;
-    err_seen_hop = '0;
-    err_seen_addr = desc_addr_q;
-    if (mem_err_seen) begin
-      err_seen_code = mem_ctrl.err_code;
-      err_seen_client = mem_ctrl.err_client;
-      err_seen_hop = mem_err_hop;
-      err_seen_addr = mem_ctrl.err_addr;
-    end else if (status_failed) begin
-      err_seen_code   = ErrWriteSlverr;
-      err_seen_client = SgClientStatus;
-      err_seen_addr   = status_addr;
-    end else if (data_err_valid && (data_err_code < ErrDescriptor)) begin
-      err_seen_code = data_err_code;
-      err_seen_client = data_err_client;
-      err_seen_hop = data_err_hop;
-      err_seen_addr = data_err_addr;
-    end else if (invalid_now) begin
-      err_seen_code   = ErrDescriptor;
-      err_seen_client = SgClientCmd;
-    end else if (abortable && abort_req) begin
-      err_seen_code = ErrAbort;
-    end else if (data_err_valid) begin
-      err_seen_code = data_err_code;
-      err_seen_client = data_err_client;
-      err_seen_hop = data_err_hop;
-      err_seen_addr = data_err_addr;
-    end else begin
-      err_seen = 1'b0;
-    end
-  end
-
-  gna_cmd_error u_error (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .clear_i  (clear_error),
-      .capture_i(err_seen),
-      .code_i   (err_seen_code),
-      .client_i (err_seen_client),
-      .hop_i    (err_seen_hop),
-      .addr_i   (err_seen_addr),
-      .index_i  (head),
-      .valid_o  (err_valid),
-      .code_o   (err_code),
-      .client_o (err_client),
-      .hop_o    (err_hop),
-      .addr_o   (err_addr),
-      .index_o  (err_index)
+  // First error of a batch
+  gna_subgraph_cmd_errors u_errors (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (clear_error),
+      .busy_i           (busy),
+      .index_i          (head),
+      .desc_addr_i      (desc_addr_q),
+      .mem_err_valid_i  (mem_ctrl.err_valid),
+      .mem_err_code_i   (mem_ctrl.err_code),
+      .mem_err_client_i (mem_ctrl.err_client),
+      .mem_err_addr_i   (mem_ctrl.err_addr),
+      .mem_err_tag_hop_i(mem_ctrl.err_tag[TagHopLsb+:HopWidth]),
+      .write_error_i    (write_error_i),
+      .write_error_hop_i(write_error_hop_i),
+      .status_failed_i  (status_failed),
+      .status_addr_i    (status_addr),
+      .data_err_valid_i (data_err_valid),
+      .data_err_code_i  (data_err_code),
+      .data_err_client_i(data_err_client),
+      .data_err_hop_i   (data_err_hop),
+      .data_err_addr_i  (data_err_addr),
+      .invalid_i        (invalid_now),
+      .abort_i          (abortable && abort_req),
+      .valid_o          (err_valid),
+      .code_o           (err_code),
+      .client_o         (err_client),
+      .hop_o            (err_hop),
+      .addr_o           (err_addr),
+      .index_o          (err_index)
   );
 
   // Interrupt
