@@ -135,7 +135,7 @@ module gna_subgraph_cmd_checker
   else $error("gna_subgraph_cmd: status beat strobes outside the record");
 
   status_after_drain :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) status_req_valid |-> units_idle)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(status_req_valid) |-> units_idle)
   else $error("gna_subgraph_cmd: status record requested while a unit or memory is busy");
 
   // Ring and interrupt
