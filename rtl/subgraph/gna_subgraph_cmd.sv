@@ -439,6 +439,7 @@ module gna_subgraph_cmd
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .clear_i          (clear_error),
+      .start_i          (ctrl.start),
       .busy_i           (busy),
       .index_i          (head),
       .desc_addr_i      (desc_addr_q),

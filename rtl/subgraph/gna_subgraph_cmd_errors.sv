@@ -8,6 +8,7 @@ module gna_subgraph_cmd_errors
     input  logic             clk_i,
     input  logic             rst_ni,
     input  logic             clear_i,
+    input  logic             start_i,
     input  logic             busy_i,
     input  logic      [15:0] index_i,
     input  addr_t            desc_addr_i,
@@ -47,13 +48,18 @@ module gna_subgraph_cmd_errors
   hop_t write_hop_q;
   hop_t mem_err_hop;
 
-  // Keep the hop of the write unit's last failing burst, since its report and
-  // gna_mem's need not fall in one cycle
+  // Keep the hop of the batch's first failing burst. gna_mem reports write
+  // errors in order and a cycle or more after the write unit does, so a later
+  // failing burst must not replace it.
+  logic write_taken_q;
+
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      write_hop_q <= '0;
-    end else if (write_error_i) begin
-      write_hop_q <= write_error_hop_i;
+    if (!rst_ni || start_i) begin
+      write_taken_q <= 1'b0;
+      write_hop_q   <= '0;
+    end else if (write_error_i && !write_taken_q) begin
+      write_taken_q <= 1'b1;
+      write_hop_q   <= write_error_hop_i;
     end
   end
 
@@ -62,7 +68,7 @@ module gna_subgraph_cmd_errors
   always_comb begin
     unique case (mem_err_client_i)
       CLIENT_EDGE, CLIENT_GATHER: mem_err_hop = mem_err_tag_hop_i;
-      CLIENT_WRITE: mem_err_hop = write_error_i ? write_error_hop_i : write_hop_q;
+      CLIENT_WRITE: mem_err_hop = write_taken_q ? write_hop_q : write_error_hop_i;
       default: mem_err_hop = '0;
     endcase
   end
