@@ -31,6 +31,10 @@ ELAB_SUBGRAPH_CMD = $(SYNTH_TOOL) lint --top gna_subgraph_table --rules chip --n
 ELAB_SUBGRAPH_WRITE_CMD = $(SYNTH_TOOL) lint --top gna_subgraph_write --rules chip --no-latches \
   --blackbox gna_clock_gate -f rtl/subgraph/subgraph.f
 
+# The same synthesis lint of the subgraph command unit
+ELAB_SUBGRAPH_CMD_CMD = $(SYNTH_TOOL) lint --top gna_subgraph_cmd --rules chip --no-latches \
+  --blackbox gna_clock_gate -f rtl/subgraph/subgraph.f
+
 # Trace every SV-258 register of the lint to the clock-gate enables that it
 # reaches, with the full list from the findings of gatesyn ref and the cones
 # from Yosys. Fails on a register that reaches no gate enable.
