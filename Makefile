@@ -13,7 +13,7 @@ CHECK_F := rtl/gna_checkers.f
 TB_F := dv/tb/tb.f
 SUBGRAPH_F := rtl/subgraph/subgraph.f
 SUBGRAPH_CHECK_F := rtl/subgraph/subgraph_checkers.f
-SUBGRAPH_UNITS := gna_subgraph_table gna_subgraph_write
+SUBGRAPH_UNITS := gna_subgraph_table gna_subgraph_write gna_subgraph_cmd
 
 .PHONY: ci lint elab elab-gates test test-all unit formal synth pnr gl clean
 
@@ -21,13 +21,15 @@ ci: lint elab-gates formal coverage mutants test
 
 # Testbench builds that slang reads besides the shipped design: the top-level
 # testbench and the unit testbenches as the simulator builds them
-SLANG_BENCHES := gna_tb gna_mem_tb gna_fifo_tb gna_simd_core_tb gna_subgraph_table_tb gna_subgraph_write_tb gna_gl
+SLANG_BENCHES := gna_tb gna_mem_tb gna_fifo_tb gna_simd_core_tb gna_subgraph_table_tb gna_subgraph_write_tb \
+  gna_subgraph_cmd_tb gna_gl
 slang_gna_tb := --top gna_tb -f $(RTL_F) -f $(CHECK_F) -f $(TB_F)
 slang_gna_mem_tb := --top gna_mem_tb -f dv/unit/mem/mem.f
 slang_gna_fifo_tb := --top gna_fifo_tb -f dv/unit/fifo/fifo.f
 slang_gna_simd_core_tb := --top gna_simd_core_tb -f dv/unit/simd/simd.f
 slang_gna_subgraph_table_tb := --top gna_subgraph_table_tb -f dv/unit/subgraph_table/subgraph_table.f
 slang_gna_subgraph_write_tb := --top gna_subgraph_write_tb -f dv/unit/subgraph_write/subgraph_write.f
+slang_gna_subgraph_cmd_tb := --top gna_subgraph_cmd_tb -f dv/unit/subgraph_cmd/subgraph_cmd.f
 
 # Read the gate-level bench with the RTL top in place of the netlist, which
 # only synthesis makes and which needs the platform's cell models that slang
@@ -37,10 +39,10 @@ slang_gna_gl := --top gna_tb \
   $(addprefix --top ,$(basename $(notdir $(wildcard dv/gl/fakeram7_*.sv dv/gl/fakeregfile_*.sv)))) \
   -f $(RTL_F) -f dv/gl/gl.f
 
-# Verilator and slang on the shipped design and on the subgraph table and write
-# unit, checkers included, then slang on every testbench build. The table and
-# the write unit are linted as tops of their own, with interface ports that
-# slang accepts only when told.
+# Verilator and slang on the shipped design and on the subgraph table, write
+# unit and command unit, checkers included, then slang on every testbench
+# build. The subgraph units are linted as tops of their own, with interface
+# ports that slang accepts only when told.
 lint:
 	@echo "lint: verilator -Wall"
 	verilator --lint-only -Wall -Wno-fatal --top-module gna_top rtl/lint/waivers.vlt -f $(RTL_F) -f $(CHECK_F) 2>&1 | tee $(BUILD)/lint-verilator.log; \
@@ -60,6 +62,13 @@ lint:
 	  ! grep -q '^%\(Warning\|Error\)' $(BUILD)/lint-verilator-subgraph-write.log
 	@echo "lint: slang on gna_subgraph_write"
 	slang --allow-toplevel-iface-ports --top gna_subgraph_write -f $(SUBGRAPH_F) -f $(SUBGRAPH_CHECK_F)
+	@echo "lint: verilator -Wall on gna_subgraph_cmd"
+	verilator --lint-only -Wall -Wno-fatal --top-module gna_subgraph_cmd rtl/lint/subgraph_table_waivers.vlt \
+	  rtl/lint/subgraph_cmd_waivers.vlt -f $(SUBGRAPH_F) -f $(SUBGRAPH_CHECK_F) 2>&1 \
+	  | tee $(BUILD)/lint-verilator-subgraph-cmd.log; \
+	  ! grep -q '^%\(Warning\|Error\)' $(BUILD)/lint-verilator-subgraph-cmd.log
+	@echo "lint: slang on gna_subgraph_cmd"
+	slang --allow-toplevel-iface-ports --top gna_subgraph_cmd -f $(SUBGRAPH_F) -f $(SUBGRAPH_CHECK_F)
 	@status=0; \
 	$(foreach bench,$(SLANG_BENCHES),echo "lint: slang on $(bench)"; \
 	  slang $(slang_$(bench)) || { echo "lint: slang failed on $(bench)"; status=1; }; ) \
@@ -70,8 +79,8 @@ $(BUILD):
 
 lint elab test unit formal: | $(BUILD)
 
-# Synthesis read of the whole design, then of the subgraph table and the write
-# unit alone
+# Synthesis read of the whole design, then of the subgraph table, the write
+# unit and the command unit alone
 elab:
 	@echo "elab: synthesis lint of gna_top"
 	$(ELAB_CMD) > $(BUILD)/elab.log 2>&1; status=$$?; cat $(BUILD)/elab.log; exit $$status
@@ -80,6 +89,9 @@ elab:
 	@echo "elab: synthesis lint of gna_subgraph_write"
 	$(ELAB_SUBGRAPH_WRITE_CMD) > $(BUILD)/elab-subgraph-write.log 2>&1; status=$$?; \
 	  cat $(BUILD)/elab-subgraph-write.log; exit $$status
+	@echo "elab: synthesis lint of gna_subgraph_cmd"
+	$(ELAB_SUBGRAPH_CMD_CMD) > $(BUILD)/elab-subgraph-cmd.log 2>&1; status=$$?; \
+	  cat $(BUILD)/elab-subgraph-cmd.log; exit $$status
 
 # Trace each register that the synthesis lint finds clocking a block to the
 # clock-gate enables that it reaches
@@ -113,15 +125,16 @@ mutants: | $(BUILD)
 	SIM_CMD_FILELIST="$(SIM_CMD_FILELIST)" $(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants
 
 # Unit testbenches of the memory interface, the FIFO, the SIMD core and the
-# subgraph table and write unit, the core and the subgraph units both from
-# reset alone and from a random start state
+# subgraph table, write unit and command unit, the core and the subgraph units
+# both from reset alone and from a random start state
 UNIT_SEEDS ?= 1 2 3
 
 # Benches run from reset and from a random start state: top, file list and the
 # module that starts at random
 UNIT_RANDOM_BENCHES := gna_simd_core_tb:dv/unit/simd/simd.f:gna_simd_core \
   gna_subgraph_table_tb:dv/unit/subgraph_table/subgraph_table.f:gna_subgraph_table \
-  gna_subgraph_write_tb:dv/unit/subgraph_write/subgraph_write.f:gna_subgraph_write
+  gna_subgraph_write_tb:dv/unit/subgraph_write/subgraph_write.f:gna_subgraph_write \
+  gna_subgraph_cmd_tb:dv/unit/subgraph_cmd/subgraph_cmd.f:gna_subgraph_cmd
 
 unit:
 	@status=0; \

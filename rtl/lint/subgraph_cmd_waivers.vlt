@@ -13,9 +13,8 @@ lint_off -rule UNDRIVEN -file "*rtl/if/gna_wr_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gna_wr_if.sv"
 lint_off -rule UNDRIVEN -file "*rtl/if/gna_sg_local_if.sv"
 
-// The register package names every client, and the RAM package comes with
-// the design list, which the command unit shares with the other units
-lint_off -rule UNUSEDPARAM -file "*rtl/subgraph/gna_subgraph_regs_pkg.sv"
+// The RAM package comes with the design list, which the command unit shares
+// with the other units
 lint_off -rule UNUSEDPARAM -file "*rtl/lib/gna_ram_pkg.sv"
 
 // Hop sequencing reads the counts, capacities and addresses of the batch

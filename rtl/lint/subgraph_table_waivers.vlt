@@ -3,6 +3,7 @@
 // The shared packages define every width and code of both engines; the table uses few of them
 lint_off -rule UNUSEDPARAM -file "*rtl/subgraph/gna_subgraph_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/gna_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/subgraph/gna_subgraph_regs_pkg.sv"
 
 // The table is linted as the top, so its interface ports have no other end: the
 // key and read-request signals are driven and the result signals read outside it
