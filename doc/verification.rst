@@ -198,6 +198,21 @@ ending inside and on a beat, a 4 KiB crossing, heavy back-pressure, a stop in
 mid-batch, an error response and random batches. Each of three seeds runs from
 reset and from a random start state of the unit.
 
+``dv/unit/subgraph_cmd/`` drives the subgraph engine's command unit through
+its APB port, with a memory model for the descriptor fetch and the status
+write and the table's results played by the bench. Its ten tests read every
+register's reset value, check that every offset not listed reads zero and
+returns ``pslverr_o``, write every register field and read it back, and check
+that RING_SIZE 0 keeps the ring idle. They run every rule of an invalid
+descriptor and the largest valid value of each field, a batch of two hops to
+its status record, counters and interrupt, a data error, a failed descriptor
+fetch, a failed status write and an abort. One test plays a client read with
+lookups before, inside and after its span and checks SPAN_CYCLES, ID_USE,
+SPAN_LOOKUPS and LIMIT_USE. The unit's checker is bound throughout. Each of
+three seeds runs from reset and from a random start state of the unit. The
+walk, the fetch and the table are not in this bench, so it does not exercise
+the unit against their real timing.
+
 Test plan
 ---------
 

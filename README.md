@@ -18,10 +18,10 @@ The repository also holds the first parts of a companion block for mini-batch
 serving, the subgraph engine gna_subgraph_top, which samples the multi-hop
 neighbourhood of a batch of seed vertices and writes it as one small graph per
 hop. Its specification ([doc/subgraph.rst](doc/subgraph.rst)), register
-header and reference model are in, with two of its units: the
-global-to-local table (with its own testbench and a bounded proof) and the
-write unit (with its own testbench). Its other units and its top are not built
-yet (see the known issues).
+header and reference model are in, with three of its units: the
+global-to-local table (with its own testbench and a bounded proof), the write
+unit and the command unit (each with its own testbench). Its other units and
+its top are not built yet (see the known issues).
 
 ```
  APB ──► gna_cmd ──(pass configuration, start, stop)──► every unit
@@ -74,7 +74,7 @@ yet (see the known issues).
 | Folder | Contents |
 | --- | --- |
 | `rtl/` | Design, one folder per unit, file lists `gna.f` (design) and `gna_checkers.f` (bound assertions) |
-| `dv/` | Testbench (`tb/`), reference model (`model/`), generators (`gen/`), test cases (`tests/cases/`), unit testbenches of the memory interface, the FIFO, the SIMD core and the subgraph table and write unit (`unit/`), mutant table (`mutants/`) |
+| `dv/` | Testbench (`tb/`), reference model (`model/`), generators (`gen/`), test cases (`tests/cases/`), unit testbenches of the memory interface, the FIFO, the SIMD core and the subgraph table, write unit and command unit (`unit/`), mutant table (`mutants/`) |
 | `rtl/subgraph/` | Subgraph engine units built so far, file lists `subgraph.f` and `subgraph_checkers.f` |
 | `formal/` | Proofs of the buffer coordinator, the split slot table, the read ID pool, the array feed and the subgraph table |
 | `syn/` | Timing constraints |
@@ -97,7 +97,7 @@ tool runs each step. The test plan is
 | `make formal` | SymbiYosys proofs (buffer coordinator, split slot table, read ID pool at small sizes, the array feed with the combination scheduler, and the subgraph table at a small size to 20 steps) |
 | `make coverage` | Every top-level case in a Verilator build with line and branch coverage, each from a random initial state, failing below 90%; exclusions in `dv/coverage/exclusions.txt`, each with its reason |
 | `make mutants` | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each against its catching test |
-| `make test` | The unit testbenches (`make unit`: memory interface, FIFO, SIMD core, subgraph table and write unit) and the top-level cases tagged `ci`, each from a random register state, against the reference model, including the performance-target cases |
+| `make test` | The unit testbenches (`make unit`: memory interface, FIFO, SIMD core, subgraph table, write unit and command unit) and the top-level cases tagged `ci`, each from a random register state, against the reference model, including the performance-target cases |
 | `make test-all` | Every top-level case but the whole dataset graphs |
 | `make datasets` | The whole dataset graphs in both job orders |
 | `make perf` | The cases that measure the performance targets |
@@ -163,8 +163,8 @@ laid out.
   gna_simd_final keeps the scale multiply (58.7 ps) and a port path (31.2 ps)
   on logic alone, and gna_comb_out two port paths (16.9 and 11.5 ps). Their
   layouts meet setup at the slow corner by 79.4 and 152.6 ps.
-- The subgraph engine gna_subgraph_top is specified, and its model, table and
-  write unit are built, but its walk, fetch, command unit, top, top-level and
+- The subgraph engine gna_subgraph_top is specified, and its model, table,
+  write unit and command unit are built, but its walk, fetch, top, top-level and
   system testbenches are not built. The write unit has no clock gate of its own
   yet, and a beat waits a cycle for the buffer's write port, so a stream takes
   at most 16 entries in 17 cycles. The sampler shared with gna_edge, and
