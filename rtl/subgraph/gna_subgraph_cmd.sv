@@ -544,11 +544,16 @@ module gna_subgraph_cmd
 
   // Register reads
   logic [31:0][31:0] counter_words;
-  logic [11:0] counter_offset;
+  logic [4:0] counter_index;
+  logic counter_hit;
   logic [HopWidth-1:0] status_hop;
 
-  assign counter_offset = paddr_i - SgRegCounterBase;
-  assign counter_words  = 1024'(counters);
+  // Decode the counters from the address bits, since the base is aligned to
+  // their block, to keep the read path short
+  assign counter_index = paddr_i[6:2];
+  assign counter_hit = (paddr_i[11:7] == SgRegCounterBase[11:7]) && (paddr_i[1:0] == 2'd0)
+      && (counter_index < 5'(SgNumCounters));
+  assign counter_words = 1024'(counters);
 
   always_comb begin
     status_hop = '0;
@@ -581,9 +586,8 @@ module gna_subgraph_cmd
       SgRegArbShare: read_data = {8'd0, share_q};
       SgRegRdQuota: read_data = {17'd0, quota_fetch_q, 1'b0, quota_walk_q};
       default: begin
-        if ((paddr_i >= SgRegCounterBase) && (counter_offset < 12'(4 * SgNumCounters))
-            && (paddr_i[1:0] == 2'd0)) begin
-          read_data = counter_words[counter_offset[6:2]];
+        if (counter_hit) begin
+          read_data = counter_words[counter_index];
         end else begin
           read_mapped = 1'b0;
         end

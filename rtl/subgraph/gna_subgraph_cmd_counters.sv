@@ -172,7 +172,6 @@ module gna_subgraph_cmd_counters
       add_q <= 1'b0;
       running_q <= '0;
       base_q <= '0;
-      delta_q <= '0;
       span_count_q <= '0;
     end else begin
       commit_q <= span_open && client_beat;
@@ -184,12 +183,18 @@ module gna_subgraph_cmd_counters
         if (span_start || commit_q) begin
           base_q[index] <= running_q[index];
         end
-        if (commit_q) begin
-          delta_q[index] <= running_q[index] - base_q[index];
-        end
         if (add_q) begin
           span_count_q[index] <= span_count_q[index] + delta_q[index];
         end
+      end
+    end
+  end
+
+  // The delta is added only a cycle after it is taken, so it needs no reset
+  always_ff @(posedge clk_i) begin
+    for (int unsigned index = 0; index < SpanCounters; index++) begin
+      if (commit_q) begin
+        delta_q[index] <= running_q[index] - base_q[index];
       end
     end
   end
