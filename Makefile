@@ -13,7 +13,19 @@ CHECK_F := rtl/gna_checkers.f
 TB_F := dv/tb/tb.f
 SUBGRAPH_F := rtl/subgraph/subgraph.f
 SUBGRAPH_CHECK_F := rtl/subgraph/subgraph_checkers.f
-SUBGRAPH_UNITS := gna_subgraph_table gna_subgraph_write gna_subgraph_walk gna_subgraph_fetch
+SUBGRAPH_UNITS := gna_subgraph_cmd gna_subgraph_walk gna_subgraph_fetch gna_subgraph_table \
+  gna_subgraph_write
+SUBGRAPH_TOPS := $(SUBGRAPH_UNITS) gna_subgraph_top
+
+# Lint waivers of each subgraph top. A unit linted alone has interface ports
+# with no other end, and its own file waives only those.
+lint_waivers_gna_subgraph_table := rtl/lint/subgraph_table_waivers.vlt
+lint_waivers_gna_subgraph_write := rtl/lint/subgraph_table_waivers.vlt rtl/lint/subgraph_write_waivers.vlt
+lint_waivers_gna_subgraph_walk := rtl/lint/subgraph_table_waivers.vlt rtl/lint/subgraph_walk_waivers.vlt
+lint_waivers_gna_subgraph_fetch := rtl/lint/subgraph_table_waivers.vlt rtl/lint/subgraph_write_waivers.vlt \
+  rtl/lint/subgraph_fetch_waivers.vlt
+lint_waivers_gna_subgraph_cmd := rtl/lint/subgraph_table_waivers.vlt rtl/lint/subgraph_cmd_waivers.vlt
+lint_waivers_gna_subgraph_top := rtl/lint/subgraph_table_waivers.vlt rtl/lint/subgraph_top_waivers.vlt
 
 .PHONY: ci lint elab elab-gates test test-all unit formal synth pnr gl clean
 
@@ -22,7 +34,7 @@ ci: lint elab-gates formal coverage mutants test
 # Testbench builds that slang reads besides the shipped design: the top-level
 # testbench and the unit testbenches as the simulator builds them
 SLANG_BENCHES := gna_tb gna_mem_tb gna_fifo_tb gna_simd_core_tb gna_sampler_tb gna_subgraph_table_tb \
-  gna_subgraph_write_tb gna_subgraph_walk_tb gna_subgraph_fetch_tb gna_gl
+  gna_subgraph_write_tb gna_subgraph_walk_tb gna_subgraph_fetch_tb gna_subgraph_cmd_tb gna_gl
 slang_gna_tb := --top gna_tb -f $(RTL_F) -f $(CHECK_F) -f $(TB_F)
 slang_gna_mem_tb := --top gna_mem_tb -f dv/unit/mem/mem.f
 slang_gna_fifo_tb := --top gna_fifo_tb -f dv/unit/fifo/fifo.f
@@ -32,6 +44,7 @@ slang_gna_subgraph_table_tb := --top gna_subgraph_table_tb -f dv/unit/subgraph_t
 slang_gna_subgraph_write_tb := --top gna_subgraph_write_tb -f dv/unit/subgraph_write/subgraph_write.f
 slang_gna_subgraph_walk_tb := --top gna_subgraph_walk_tb -f dv/unit/subgraph_walk/subgraph_walk.f
 slang_gna_subgraph_fetch_tb := --top gna_subgraph_fetch_tb -f dv/unit/subgraph_fetch/subgraph_fetch.f
+slang_gna_subgraph_cmd_tb := --top gna_subgraph_cmd_tb -f dv/unit/subgraph_cmd/subgraph_cmd.f
 
 # Read the gate-level bench with the RTL top in place of the netlist, which
 # only synthesis makes and which needs the platform's cell models that slang
@@ -41,8 +54,8 @@ slang_gna_gl := --top gna_tb \
   $(addprefix --top ,$(basename $(notdir $(wildcard dv/gl/fakeram7_*.sv dv/gl/fakeregfile_*.sv)))) \
   -f $(RTL_F) -f dv/gl/gl.f
 
-# Verilator and slang on the shipped design and on the subgraph table, write
-# unit, walk and fetch, checkers included, then slang on every testbench build. The
+# Verilator and slang on the shipped design, on each subgraph unit and on the
+# subgraph top, checkers included, then slang on every testbench build. The
 # subgraph units are linted as tops of their own, with interface ports that
 # slang accepts only when told.
 lint:
@@ -51,33 +64,13 @@ lint:
 	  ! grep -q '^%\(Warning\|Error\)' $(BUILD)/lint-verilator.log
 	@echo "lint: slang"
 	slang --top gna_top -f $(RTL_F) -f $(CHECK_F)
-	@echo "lint: verilator -Wall on gna_subgraph_table"
-	verilator --lint-only -Wall -Wno-fatal --top-module gna_subgraph_table rtl/lint/subgraph_table_waivers.vlt \
-	  -f $(SUBGRAPH_F) -f $(SUBGRAPH_CHECK_F) 2>&1 | tee $(BUILD)/lint-verilator-subgraph.log; \
-	  ! grep -q '^%\(Warning\|Error\)' $(BUILD)/lint-verilator-subgraph.log
-	@echo "lint: slang on gna_subgraph_table"
-	slang --allow-toplevel-iface-ports --top gna_subgraph_table -f $(SUBGRAPH_F) -f $(SUBGRAPH_CHECK_F)
-	@echo "lint: verilator -Wall on gna_subgraph_write"
-	verilator --lint-only -Wall -Wno-fatal --top-module gna_subgraph_write rtl/lint/subgraph_table_waivers.vlt \
-	  rtl/lint/subgraph_write_waivers.vlt -f $(SUBGRAPH_F) -f $(SUBGRAPH_CHECK_F) 2>&1 \
-	  | tee $(BUILD)/lint-verilator-subgraph-write.log; \
-	  ! grep -q '^%\(Warning\|Error\)' $(BUILD)/lint-verilator-subgraph-write.log
-	@echo "lint: slang on gna_subgraph_write"
-	slang --allow-toplevel-iface-ports --top gna_subgraph_write -f $(SUBGRAPH_F) -f $(SUBGRAPH_CHECK_F)
-	@echo "lint: verilator -Wall on gna_subgraph_walk"
-	verilator --lint-only -Wall -Wno-fatal --top-module gna_subgraph_walk rtl/lint/subgraph_table_waivers.vlt \
-	  rtl/lint/subgraph_walk_waivers.vlt -f $(SUBGRAPH_F) -f $(SUBGRAPH_CHECK_F) 2>&1 \
-	  | tee $(BUILD)/lint-verilator-subgraph-walk.log; \
-	  ! grep -q '^%\(Warning\|Error\)' $(BUILD)/lint-verilator-subgraph-walk.log
-	@echo "lint: slang on gna_subgraph_walk"
-	slang --allow-toplevel-iface-ports --top gna_subgraph_walk -f $(SUBGRAPH_F) -f $(SUBGRAPH_CHECK_F)
-	@echo "lint: verilator -Wall on gna_subgraph_fetch"
-	verilator --lint-only -Wall -Wno-fatal --top-module gna_subgraph_fetch rtl/lint/subgraph_table_waivers.vlt \
-	  rtl/lint/subgraph_write_waivers.vlt rtl/lint/subgraph_fetch_waivers.vlt -f $(SUBGRAPH_F) \
-	  -f $(SUBGRAPH_CHECK_F) 2>&1 | tee $(BUILD)/lint-verilator-subgraph-fetch.log; \
-	  ! grep -q '^%\(Warning\|Error\)' $(BUILD)/lint-verilator-subgraph-fetch.log
-	@echo "lint: slang on gna_subgraph_fetch"
-	slang --allow-toplevel-iface-ports --top gna_subgraph_fetch -f $(SUBGRAPH_F) -f $(SUBGRAPH_CHECK_F)
+	@$(foreach top,$(SUBGRAPH_TOPS),echo "lint: verilator -Wall on $(top)"; \
+	  verilator --lint-only -Wall -Wno-fatal --top-module $(top) $(lint_waivers_$(top)) \
+	    -f $(SUBGRAPH_F) -f $(SUBGRAPH_CHECK_F) > $(BUILD)/lint-verilator-$(top).log 2>&1; \
+	  cat $(BUILD)/lint-verilator-$(top).log; \
+	  ! grep -q '^%\(Warning\|Error\)' $(BUILD)/lint-verilator-$(top).log || exit 1; \
+	  echo "lint: slang on $(top)"; \
+	  slang --allow-toplevel-iface-ports --top $(top) -f $(SUBGRAPH_F) -f $(SUBGRAPH_CHECK_F) || exit 1; )
 	@status=0; \
 	$(foreach bench,$(SLANG_BENCHES),echo "lint: slang on $(bench)"; \
 	  slang $(slang_$(bench)) || { echo "lint: slang failed on $(bench)"; status=1; }; ) \
@@ -88,23 +81,14 @@ $(BUILD):
 
 lint elab test unit formal: | $(BUILD)
 
-# Synthesis read of the whole design, then of the subgraph table, the write
-# unit and the walk alone
-# unit and the fetch alone
+# Synthesis read of the whole design, then of each subgraph unit alone and of
+# the subgraph top
 elab:
 	@echo "elab: synthesis lint of gna_top"
 	$(ELAB_CMD) > $(BUILD)/elab.log 2>&1; status=$$?; cat $(BUILD)/elab.log; exit $$status
-	@echo "elab: synthesis lint of gna_subgraph_table"
-	$(ELAB_SUBGRAPH_CMD) > $(BUILD)/elab-subgraph.log 2>&1; status=$$?; cat $(BUILD)/elab-subgraph.log; exit $$status
-	@echo "elab: synthesis lint of gna_subgraph_write"
-	$(ELAB_SUBGRAPH_WRITE_CMD) > $(BUILD)/elab-subgraph-write.log 2>&1; status=$$?; \
-	  cat $(BUILD)/elab-subgraph-write.log; exit $$status
-	@echo "elab: synthesis lint of gna_subgraph_walk"
-	$(ELAB_SUBGRAPH_WALK_CMD) > $(BUILD)/elab-subgraph-walk.log 2>&1; status=$$?; \
-	  cat $(BUILD)/elab-subgraph-walk.log; exit $$status
-	@echo "elab: synthesis lint of gna_subgraph_fetch"
-	$(ELAB_SUBGRAPH_FETCH_CMD) > $(BUILD)/elab-subgraph-fetch.log 2>&1; status=$$?; \
-	  cat $(BUILD)/elab-subgraph-fetch.log; exit $$status
+	@$(foreach top,$(SUBGRAPH_TOPS),echo "elab: synthesis lint of $(top)"; \
+	  $(call elab_subgraph_cmd,$(top)) > $(BUILD)/elab-$(top).log 2>&1; status=$$?; \
+	  cat $(BUILD)/elab-$(top).log; [ $$status = 0 ] || exit $$status; )
 
 # Trace each register that the synthesis lint finds clocking a block to the
 # clock-gate enables that it reaches
@@ -138,12 +122,9 @@ mutants: | $(BUILD)
 	SIM_CMD_FILELIST="$(SIM_CMD_FILELIST)" SIM_UNIT_CMD="$(SIM_UNIT_CMD)" \
 	  $(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants
 
-# Unit testbenches of the memory interface, the FIFO, the SIMD core and the
-# subgraph table, write unit and walk, the core and the subgraph units both
-# from reset alone and from a random start state
 # Unit testbenches of the memory interface, the FIFO, the SIMD core, the
-# sampler and the subgraph table, write unit and fetch, all but the first two
-# both from reset alone and from a random start state
+# sampler and the subgraph units, all but the first two both from reset alone
+# and from a random start state
 UNIT_SEEDS ?= 1 2 3
 
 # Benches run from reset and from a random start state: top, file list and the
@@ -153,7 +134,8 @@ UNIT_RANDOM_BENCHES := gna_simd_core_tb:dv/unit/simd/simd.f:gna_simd_core \
   gna_subgraph_table_tb:dv/unit/subgraph_table/subgraph_table.f:gna_subgraph_table \
   gna_subgraph_write_tb:dv/unit/subgraph_write/subgraph_write.f:gna_subgraph_write \
   gna_subgraph_walk_tb:dv/unit/subgraph_walk/subgraph_walk.f:gna_subgraph_walk \
-  gna_subgraph_fetch_tb:dv/unit/subgraph_fetch/subgraph_fetch.f:gna_subgraph_fetch
+  gna_subgraph_fetch_tb:dv/unit/subgraph_fetch/subgraph_fetch.f:gna_subgraph_fetch \
+  gna_subgraph_cmd_tb:dv/unit/subgraph_cmd/subgraph_cmd.f:gna_subgraph_cmd
 
 unit:
 	@status=0; \

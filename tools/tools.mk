@@ -23,20 +23,9 @@ sim_random_state = --two-state=random:$(1) --two-state-module $(2)
 # Synthesis lint: no latches, loops, undriven or multiply driven nets
 ELAB_CMD = $(SYNTH_TOOL) lint --top gna_top --rules chip --no-latches --blackbox gna_clock_gate -f rtl/gna.f
 
-# The same synthesis lint of the subgraph table, from its own design list
-ELAB_SUBGRAPH_CMD = $(SYNTH_TOOL) lint --top gna_subgraph_table --rules chip --no-latches \
-  --blackbox gna_clock_gate -f rtl/subgraph/subgraph.f
-
-# The same synthesis lint of the subgraph write unit
-ELAB_SUBGRAPH_WRITE_CMD = $(SYNTH_TOOL) lint --top gna_subgraph_write --rules chip --no-latches \
-  --blackbox gna_clock_gate -f rtl/subgraph/subgraph.f
-
-# The same synthesis lint of the subgraph walk
-ELAB_SUBGRAPH_WALK_CMD = $(SYNTH_TOOL) lint --top gna_subgraph_walk --rules chip --no-latches \
-  --blackbox gna_clock_gate -f rtl/subgraph/subgraph.f
-
-# The same synthesis lint of the subgraph fetch
-ELAB_SUBGRAPH_FETCH_CMD = $(SYNTH_TOOL) lint --top gna_subgraph_fetch --rules chip --no-latches \
+# The same synthesis lint of one subgraph unit or of the subgraph top, from
+# the subgraph design list: $(call elab_subgraph_cmd,TOP)
+elab_subgraph_cmd = $(SYNTH_TOOL) lint --top $(1) --rules chip --no-latches \
   --blackbox gna_clock_gate -f rtl/subgraph/subgraph.f
 
 # Trace every SV-258 register of the lint to the clock-gate enables that it
