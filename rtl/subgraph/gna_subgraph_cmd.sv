@@ -42,6 +42,11 @@ module gna_subgraph_cmd
   localparam int unsigned QuotaWidth = 7;
   localparam logic [QuotaWidth-1:0] DescQuota = QuotaWidth'(NumReadIds);
 
+  // The memory interface presents the status write's address one cycle later
+  // after its request than the descriptor's read address, so the batch count
+  // starts at one to match the ports
+  localparam logic [31:0] StatusPortLag = 32'd1;
+
   typedef enum logic [3:0] {
     ST_IDLE,
     ST_FETCH,
@@ -428,7 +433,7 @@ module gna_subgraph_cmd
     if (!rst_ni) begin
       batch_cycles_q <= '0;
     end else if (state_q == ST_IDLE) begin
-      batch_cycles_q <= '0;
+      batch_cycles_q <= StatusPortLag;
     end else if (!(state_q inside {ST_STATUS, ST_FINISH})) begin
       batch_cycles_q <= batch_cycles_q + 32'd1;
     end
