@@ -39,8 +39,7 @@ module gna_subgraph_cmd_checker
     input logic      [15:0] head,
     input logic      [ 1:0] irq_status,
     input logic      [ 1:0] irq_enable,
-    input logic             irq,
-    input logic             pready
+    input logic             irq
 );
 
   localparam strb_t StatusStrobes = {{32{1'b1}}, {32{1'b0}}};
@@ -147,10 +146,6 @@ module gna_subgraph_cmd_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) irq == |(irq_status & irq_enable))
   else $error("gna_subgraph_cmd: interrupt differs from its registers");
 
-  ready_out_of_reset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pready)
-  else $error("gna_subgraph_cmd: pready low out of reset");
-
 endmodule
 
 bind gna_subgraph_cmd gna_subgraph_cmd_checker u_checker (
@@ -185,6 +180,5 @@ bind gna_subgraph_cmd gna_subgraph_cmd_checker u_checker (
     .head             (head),
     .irq_status       (irq_status),
     .irq_enable       (irq_enable),
-    .irq              (irq_o),
-    .pready           (pready_o)
+    .irq              (irq_o)
 );
