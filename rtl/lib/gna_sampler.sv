@@ -145,6 +145,7 @@ module gna_sampler
   // Take the vertex with its own limit and seed
   assign entry_strided = vertex_degree_i > 32'(sample_limit_i);
 
+  // Look up floor((2^32 - 1) / K)
   always_comb begin
     unique case (sample_limit_i)
       6'd1: entry_reciprocal = 32'd4294967295;
