@@ -74,6 +74,7 @@ module gna_subgraph_top
   // The table's results and vertex list reads trail its inputs by these cycles
   localparam int unsigned TableDrainCycles = TableLatency + 2;
   localparam int unsigned TableDrainWidth = $clog2(TableDrainCycles + 1);
+  localparam int unsigned MemHaltWidth = $clog2(MemHaltCycles + 1);
 
   logic rst_n;
   logic cmd_active;
@@ -122,6 +123,7 @@ module gna_subgraph_top
   logic batch_event;
   logic table_accept;
   logic [TableDrainWidth-1:0] table_drain_q;
+  logic [MemHaltWidth-1:0] mem_halt_q;
   logic cmd_en;
   logic mem_en;
   logic walk_en;
@@ -144,12 +146,26 @@ module gna_subgraph_top
     end
   end
 
+  // Follow the memory interface's halt after an error response, which it counts
+  // on its own clock. A halt frozen by a stopped clock would delay the next
+  // batch's first address.
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      mem_halt_q <= '0;
+    end else if ((m_axi_rvalid_i && m_axi_rready_o && m_axi_rresp_i[1])
+        || (m_axi_bvalid_i && m_axi_bready_o && m_axi_bresp_i[1])) begin
+      mem_halt_q <= MemHaltWidth'(MemHaltCycles);
+    end else if (mem_halt_q != '0) begin
+      mem_halt_q <= mem_halt_q - 1'b1;
+    end
+  end
+
   assign cmd_en = in_reset || cmd_active || mem_rd[0].rsp_valid || mem_wr[WriterStatus].rsp_valid;
   assign mem_en = in_reset || ctrl.stop || !mem_ctrl.rd_idle || !mem_ctrl.wr_idle
       || mem_rd[0].req_valid || mem_rd[ReaderWalk].req_valid || mem_rd[ReaderFetch].req_valid
       || mem_wr[WriterStatus].req_valid || mem_wr[WriterStatus].data_valid
       || mem_wr[WriterOutput].req_valid || mem_wr[WriterOutput].data_valid
-      || m_axi_rvalid_i || m_axi_bvalid_i;
+      || m_axi_rvalid_i || m_axi_bvalid_i || (mem_halt_q != '0);
   assign walk_en = in_reset || batch_event || !ctrl.walk_idle || mem_rd[ReaderWalk].rsp_valid;
   assign fetch_en = in_reset || batch_event || !ctrl.fetch_idle || front.valid
       || mem_rd[ReaderFetch].rsp_valid;
