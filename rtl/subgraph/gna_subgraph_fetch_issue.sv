@@ -228,7 +228,8 @@ module gna_subgraph_fetch_issue
     end
   end
 
-  // Free a block when its extraction ends, or at a stop once its beats are in
+  // Free a block when its extraction ends, or at a stop. The memory interface
+  // drops the returns of a stopped batch, so no beat is still due.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       free_q <= '1;
@@ -245,7 +246,7 @@ module gna_subgraph_fetch_issue
             free_q[b] <= 1'b1;
           end
         end
-        if (clear_i && (done_q[b] || (req_valid_q && (req_block_q == BlockWidth'(b))))) begin
+        if (clear_i) begin
           free_q[b] <= 1'b1;
         end
       end

@@ -190,12 +190,13 @@ module gna_subgraph_walk
     end
   end
 
-  // Count read beats not yet returned, across batches
+  // Count read beats not yet returned. The memory interface drops the requests
+  // and returns of a stopped batch, so a stop clears the count.
   assign rd_take = rd.req_valid && rd.req_ready;
   assign beats_issued = rd_take ? BeatCountWidth'(rd.req_beats_m1) + 1'b1 : '0;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || ctrl.stop) begin
       beats_due_q <= '0;
     end else begin
       beats_due_q <= beats_due_q + beats_issued - BeatCountWidth'(rd.rsp_valid);
