@@ -52,9 +52,9 @@ module gna_subgraph_walk_checker
   assign rp_take    = req_take && (req_tag[TagHopLsb+:HopWidth] != '0);
   assign rp_out     = front_take && (front_hop != '0);
 
-  // Count read beats due, and row-pointer reads not yet presented
+  // Count read beats due, none after a stop, and row-pointer reads not yet presented
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || stop) begin
       beats_due_q <= '0;
     end else begin
       beats_due_q <= beats_due_q + (req_take ? CountWidth'(req_beats_m1) + 1'b1 : '0)

@@ -509,6 +509,12 @@ module gna_subgraph_fetch_tb;
     end else begin
       ctrl_bus.stop = stop_now;
 
+      // Drop the returns of a stopped batch, as the memory interface does
+      if (stop_now) begin
+        pending.delete();
+        outstanding.delete();
+      end
+
       // Frontier items
       if (front_taken) begin
         void'(fronts.pop_front());

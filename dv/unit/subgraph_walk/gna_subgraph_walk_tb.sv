@@ -263,6 +263,9 @@ module gna_subgraph_walk_tb;
         requests_seen++;
       end
 
+      // Drop the returns of a stopped batch, as the memory interface does
+      if (ctrl_bus.stop) pending.delete();
+
       foreach (pending[p]) begin
         if (pending[p].due <= cycle) begin
           ready_beats.push_back(pending[p]);
@@ -531,7 +534,9 @@ module gna_subgraph_walk_tb;
     end else begin
       // A stopped batch may stop short, but what it presented is a prefix
       if (presented > expected.size()) fail("more items than the batch has");
-      if (batch.read_error && !error_seen) fail("the error beat never returned");
+      // A stop for another reason drops the error beat if it was not yet back
+      if (batch.read_error && !error_seen && batch.stop_at < 0)
+        fail("the error beat never returned");
     end
 
     $display(
