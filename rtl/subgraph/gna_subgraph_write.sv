@@ -94,6 +94,8 @@ module gna_subgraph_write
   logic                                                           active_q;
   logic                                                           halted_q;
   logic                                                           halt;
+  logic                                                           response_take;
+  logic                                                           stopped_q;
   logic                                                           finish_q;
   logic                                                           finish_seen_q;
 
@@ -677,17 +679,29 @@ module gna_subgraph_write
   assign wr.data_last = out_head.last;
 
   // Addresses and hops of the bursts awaiting their responses
+  // The memory interface drops the bursts that a stopped batch has not yet
+  // issued, and with them their responses, so a stop forgets every burst
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || batch_start_i) begin
+      stopped_q <= 1'b0;
+    end else if (stop_i) begin
+      stopped_q <= 1'b1;
+    end
+  end
+
+  assign response_take = wr.rsp_valid && !stop_i && !stopped_q;
+
   gna_fifo #(
       .Width($bits(response_t)),
       .Depth(ResponseDepth)
   ) u_responses (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .flush_i(1'b0),
-      .push_i (req_accept),
+      .flush_i(stop_i),
+      .push_i (req_accept && !stop_i),
       .wdata_i(response_t'{hop: req_hop_q, addr: req_addr_q}),
       .full_o (response_full),
-      .pop_i  (wr.rsp_valid),
+      .pop_i  (response_take),
       .rdata_o(response_head),
       .empty_o(response_empty),
       .count_o(unused_response_count)
@@ -699,8 +713,8 @@ module gna_subgraph_write
       write_error_addr_o <= '0;
       write_error_hop_o  <= '0;
     end else begin
-      write_error_o <= wr.rsp_valid && wr.rsp_err;
-      if (wr.rsp_valid && wr.rsp_err) begin
+      write_error_o <= response_take && wr.rsp_err;
+      if (response_take && wr.rsp_err) begin
         write_error_addr_o <= response_head.addr;
         write_error_hop_o  <= response_head.hop;
       end

@@ -26,7 +26,9 @@ module gna_subgraph_write_checker
     input logic                              data_valid,
     input logic                              data_ready,
     input logic                              data_last,
-    input logic                              rsp_valid
+    input logic                              rsp_valid,
+    input logic                              stop,
+    input logic                              stopped_q
 );
 
   localparam int unsigned BeatOffsetWidth = $clog2(BeatBytes);
@@ -68,7 +70,12 @@ module gna_subgraph_write_checker
         beat_q <= beat_q + 1'b1;
       end
       data_due_q    <= data_due_q + CountWidth'(req_take) - CountWidth'(data_end);
-      answers_due_q <= answers_due_q + CountWidth'(req_take) - CountWidth'(rsp_valid);
+      // A stop drops the bursts not yet issued and their responses
+      if (stop || stopped_q) begin
+        answers_due_q <= '0;
+      end else begin
+        answers_due_q <= answers_due_q + CountWidth'(req_take) - CountWidth'(rsp_valid);
+      end
     end
   end
 
@@ -111,7 +118,7 @@ module gna_subgraph_write_checker
 
   // One response per request
   response_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid |-> (answers_due_q != '0))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid && !stop && !stopped_q |-> (answers_due_q != '0))
   else $error("gna_subgraph_write: response with no request outstanding");
 
   idle_with_nothing_due :
@@ -193,5 +200,7 @@ bind gna_subgraph_write gna_subgraph_write_checker #(
     .data_valid   (wr.data_valid),
     .data_ready   (wr.data_ready),
     .data_last    (wr.data_last),
-    .rsp_valid    (wr.rsp_valid)
+    .rsp_valid    (wr.rsp_valid),
+    .stop         (stop_i),
+    .stopped_q    (stopped_q)
 );

@@ -433,6 +433,10 @@ module gna_subgraph_write_tb;
     stop <= stop_request;
     if (finish_request) finish_edge = cycle;
     if (stop_request) begin
+      // The memory interface drops the bursts of a stopped batch that it has
+      // not issued, and answers none of them
+      responses.delete();
+      requests_accepted = responses_sent;
       stop_edge = cycle;
       if (next_result < cut) cut = next_result;
       if (freeze_edge < 0 || freeze_edge > cycle + 1) freeze_edge = cycle + 1;
