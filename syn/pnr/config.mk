@@ -50,6 +50,7 @@ utilization_gna_comb_pe = 20
 # The table's 136 macros fill most of the core. At 40 they were packed edge to
 # edge and the router left 17,303 violations at their M4 pins.
 utilization_gna_subgraph_table = 20
+utilization_gna_subgraph_walk = 45
 
 # Clock-tree insertion delay of the combination engine's modules in ps, the
 # least at the register clock pins over WC and BC (at BC in every module), as
@@ -154,6 +155,8 @@ clock_latency_gna_simd_final = 181
 clock_latency_gna_subgraph_table = 184
 # 0.85 of the clock-tree stage at 0, 96.8 ps
 clock_latency_gna_subgraph_write = 82
+# 0.85 of the clock-tree stage at 0, 84.4 ps
+clock_latency_gna_subgraph_walk = 71
 
 # Stop a unit without a figure rather than lay it out at 0
 ifeq ($(strip $(clock_latency_$(PNR_UNIT))),)
