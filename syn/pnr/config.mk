@@ -51,6 +51,7 @@ utilization_gna_comb_pe = 20
 # edge and the router left 17,303 violations at their M4 pins.
 utilization_gna_subgraph_table = 20
 utilization_gna_subgraph_walk = 45
+utilization_gna_subgraph_fetch = 35
 
 # Clock-tree insertion delay of the combination engine's modules in ps, the
 # least at the register clock pins over WC and BC (at BC in every module), as
@@ -97,11 +98,12 @@ density_gna_gather = 0.60
 # Units whose macros are moved after macro placement so that their M4 pins
 # lie between the M5 tracks
 align_macros = gna_gather gna_comb_out gna_comb_wbuf gna_edge gna_sched \
-  gna_subgraph_table gna_subgraph_write
+  gna_subgraph_table gna_subgraph_write gna_subgraph_fetch
 
 # Units whose regfile macros get an M5 blockage over the strip between their
 # M4 pins and obstruction before global routing
-block_pin_strips = gna_gather gna_comb_wbuf gna_edge gna_subgraph_table gna_subgraph_write
+block_pin_strips = gna_gather gna_comb_wbuf gna_edge gna_subgraph_table gna_subgraph_write \
+  gna_subgraph_fetch
 
 # Hold repair aims 20 ps past zero in gna_gather, where detailed routing
 # moved the hold of a register's path into a fakeram7 data pin by over 12 ps
@@ -157,6 +159,8 @@ clock_latency_gna_subgraph_table = 184
 clock_latency_gna_subgraph_write = 82
 # 0.85 of the clock-tree stage at 0, 84.4 ps
 clock_latency_gna_subgraph_walk = 71
+# 0.85 of the clock-tree stage at 0, 145.3 ps
+clock_latency_gna_subgraph_fetch = 123
 
 # Stop a unit without a figure rather than lay it out at 0
 ifeq ($(strip $(clock_latency_$(PNR_UNIT))),)
