@@ -16,9 +16,10 @@ passes. It is meant for faults that no stimulus can reveal.
 
 A test of the form unit:BENCH:TEST runs one test of a unit testbench (BENCH
 gna_NAME_tb, file list dv/unit/NAME/NAME.f) with the simulator command in
-SIM_UNIT_CMD, which takes the file list, top, seed and test after it. The
-mutant is killed when the bench started and then failed: a FAIL line of the
-bench, its cycle watchdog or a failed assertion.
+SIM_UNIT_CMD, which takes the file list, top, seed and test after it, and
+unit:BENCH runs the whole bench. The mutant is killed when the bench reports a
+failure and no pass: a FAIL line, its cycle watchdog or a failed assertion. A
+compile error is a build error.
 """
 
 import argparse
@@ -85,9 +86,9 @@ def mutate(row, build):
 
 
 def unit_bench(test):
-    """Split unit:BENCH:TEST into the bench's top and its test."""
-    _, bench, name = test.split(":", 2)
-    return bench, name
+    """Split unit:BENCH:TEST or unit:BENCH into the bench's top and its test."""
+    parts = test.split(":", 2)
+    return parts[1], parts[2] if len(parts) > 2 else ""
 
 
 def unit_list(bench):
@@ -100,7 +101,9 @@ def run_unit(row, filelist, build, timeout):
     if "SIM_UNIT_CMD" not in os.environ:
         return "not run (SIM_UNIT_CMD is not set)"
     command = shlex.split(os.environ["SIM_UNIT_CMD"]) + [
-        "-f", str(filelist), "--top", bench, "--seed", str(UNIT_SEED), "+test=%s" % name]
+        "-f", str(filelist), "--top", bench, "--seed", str(UNIT_SEED)]
+    if name:
+        command.append("+test=%s" % name)
     log = build / row["id"] / "unit.log"
     try:
         proc = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=timeout,
@@ -110,13 +113,15 @@ def run_unit(row, filelist, build, timeout):
     text = proc.stdout + proc.stderr
     log.write_text(text)
     lines = text.splitlines()
-    if not any(line.startswith("%s: start" % bench) for line in lines):
-        return "build error"
+    # A bench that reports a failure counts even if it exits 0
     failed = any(line.startswith("FAIL ") for line in lines) or "[ProcAssertFail]" in text
-    if proc.returncode != 0 and failed:
+    passed = proc.returncode == 0 and any(line.startswith("PASS %s" % bench) for line in lines)
+    if failed and not passed:
         return "killed"
-    if proc.returncode == 0 and any(line.startswith("PASS %s" % bench) for line in lines):
+    if passed and not failed:
         return "survived"
+    if proc.returncode != 0 and ": error:" in text:
+        return "build error"
     return "no verdict (exit %d, see %s)" % (proc.returncode, log)
 
 
