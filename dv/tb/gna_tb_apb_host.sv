@@ -4,7 +4,9 @@ module gna_tb_apb_host
   import gna_pkg::ApbAddrWidth;
   import gna_pkg::ApbDataWidth;
   import gna_tb_pkg::*;
-(
+#(
+    parameter logic [ApbAddrWidth-1:0] LastCounter = 12'h13C
+) (
     input  logic                    clk_i,
     output logic                    psel_o,
     output logic                    penable_o,
@@ -35,7 +37,7 @@ module gna_tb_apb_host
   function automatic bit listed(logic [ApbAddrWidth-1:0] offset);
     if (offset[1:0] != 2'b00) return 1'b0;
     if (offset <= 12'h034 || offset == 12'h040 || offset == 12'h044) return 1'b1;
-    return offset >= 12'h100 && offset <= 12'h13C;
+    return offset >= 12'h100 && offset <= LastCounter;
   endfunction
 
   // Run one transfer and check its completion

@@ -8,7 +8,9 @@ module gna_tb_axi_checker
   import gna_pkg::MaxReqBeats;
   import gna_pkg::NumReadIds;
   import gna_tb_pkg::*;
-(
+#(
+    parameter int unsigned MaxBurstBeats = MaxReqBeats
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -81,7 +83,7 @@ module gna_tb_axi_checker
                                      logic [1:0] burst, logic [3:0] cache, logic [2:0] prot);
     int unsigned page_end;
     page_end = int'(offset) + (int'(length) + 1) * BeatBytes;
-    return burst == BurstIncr && size == BeatSize && int'(length) < MaxReqBeats &&
+    return burst == BurstIncr && size == BeatSize && int'(length) < MaxBurstBeats &&
            offset[5:0] == '0 && page_end <= PageBytes && cache == '0 && prot == '0;
   endfunction
 
@@ -273,7 +275,7 @@ module gna_tb_axi_checker
   assign read_switch = rvalid_i && rready_i && rid_i != $past(rid_i);
 
   cover property (operating && rvalid_i && rready_i && !rlast_i ##1 read_switch);
-  cover property (operating && arvalid_i && arready_i && int'(arlen_i) == MaxReqBeats - 1);
+  cover property (operating && arvalid_i && arready_i && int'(arlen_i) == MaxBurstBeats - 1);
   cover property (operating && rvalid_i && rready_i && rresp_i[1]);
   cover property (operating && bvalid_i && bready_i && bresp_i[1]);
 

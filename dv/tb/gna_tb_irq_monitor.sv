@@ -7,7 +7,11 @@ module gna_tb_irq_monitor
   import gna_pkg::ApbAddrWidth;
   import gna_pkg::ApbDataWidth;
   import gna_tb_pkg::*;
-(
+#(
+    parameter logic [7:0] DescriptorLength = 8'd3,
+    parameter logic [AddrWidth-1:0] StatusBeatOffset = AddrWidth'('hC0),
+    parameter int unsigned DescriptorAlignWidth = 8
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic irq_i,
@@ -59,9 +63,7 @@ module gna_tb_irq_monitor
   localparam longint unsigned SetLatency = 8;
   localparam longint unsigned SetDeadline = SetLatency + 1;
 
-  // Descriptor fetch and status record
-  localparam logic [7:0] DescriptorLength = 8'd3;
-  localparam logic [AddrWidth-1:0] StatusBeatOffset = AddrWidth'('hC0);
+  // Status word within the status record's beat
   localparam int unsigned StatusWordBit = 256;
   localparam int unsigned ErrorCodeWidth = 4;
 
@@ -293,7 +295,7 @@ module gna_tb_irq_monitor
 
       // The first read while no job runs is the fetch of the next descriptor
       if (job_state == JobIdle && read_address) begin
-        if (arlen_i != DescriptorLength || araddr_i[7:0] != '0)
+        if (arlen_i != DescriptorLength || araddr_i[DescriptorAlignWidth-1:0] != '0)
           tb_error($sformatf(
                    "read 0x%010h of %0d beats at cycle %0d is no descriptor fetch",
                    araddr_i,
