@@ -17,6 +17,10 @@ SIM_CMD_PREFIX = $(SIM_TOOL) sim -f $(abspath $(BUILD)/tb.f) --top gna_tb --cach
 # Random start state for the design under test
 SIM_RANDOM_STATE = --two-state=random:$(SEED) --two-state-module gna_top
 
+# The same for the subgraph engine's testbench, from a random state of its top
+SUBGRAPH_SIM_CMD_PREFIX = $(SIM_TOOL) sim -f $(abspath $(BUILD)/tb_subgraph.f) --top gna_subgraph_tb \
+  --cache $(abspath $(BUILD)/sim-cache) $(call sim_random_state,$(SEED),gna_subgraph_top)
+
 # Random start state of one module of a unit bench: $(call sim_random_state,SEED,MODULE)
 sim_random_state = --two-state=random:$(1) --two-state-module $(2)
 
