@@ -14,6 +14,7 @@ TB_F := dv/tb/tb.f
 SUBGRAPH_F := rtl/subgraph/subgraph.f
 SUBGRAPH_CHECK_F := rtl/subgraph/subgraph_checkers.f
 SUBGRAPH_UNITS := gna_subgraph_table gna_subgraph_write
+SUBGRAPH_TB_F := dv/tb_subgraph/tb.f
 
 .PHONY: ci lint elab elab-gates test test-all unit formal synth pnr gl clean
 
@@ -90,19 +91,22 @@ elab-gates: elab
 $(BUILD)/tb.f: FORCE | $(BUILD)
 	$(PYTHON) dv/flatten_filelist.py $(RTL_F) $(CHECK_F) $(TB_F) > $@
 
+$(BUILD)/tb_subgraph.f: FORCE | $(BUILD)
+	$(PYTHON) dv/flatten_filelist.py $(SUBGRAPH_F) $(SUBGRAPH_CHECK_F) $(SUBGRAPH_TB_F) > $@
+
 FORCE:
 
-# Self-checking tests of the fast set
-test: $(BUILD)/tb.f unit
-	SIM_CMD="$(SIM_CMD_PREFIX)" $(PYTHON) dv/run_tests.py --tag $(TAGS) -j $(JOBS) --build $(BUILD)/tests
+# Self-checking tests of the fast set, the subgraph engine's included
+test: $(BUILD)/tb.f $(BUILD)/tb_subgraph.f unit
+	SIM_CMD="$(SIM_CMD_PREFIX)" SUBGRAPH_SIM_CMD="$(SUBGRAPH_SIM_CMD_PREFIX)" $(PYTHON) dv/run_tests.py --tag $(TAGS) -j $(JOBS) --build $(BUILD)/tests
 
 # Every defined case
-test-all: $(BUILD)/tb.f
-	SIM_CMD="$(SIM_CMD_PREFIX)" $(PYTHON) dv/run_tests.py --all --exclude-tag dataset_full -j $(JOBS) --build $(BUILD)/tests
+test-all: $(BUILD)/tb.f $(BUILD)/tb_subgraph.f
+	SIM_CMD="$(SIM_CMD_PREFIX)" SUBGRAPH_SIM_CMD="$(SUBGRAPH_SIM_CMD_PREFIX)" $(PYTHON) dv/run_tests.py --all --exclude-tag dataset_full -j $(JOBS) --build $(BUILD)/tests
 
 # Cases that measure the performance targets
-perf: $(BUILD)/tb.f
-	SIM_CMD="$(SIM_CMD_PREFIX)" $(PYTHON) dv/run_tests.py --tag perf -j $(JOBS) --build $(BUILD)/tests
+perf: $(BUILD)/tb.f $(BUILD)/tb_subgraph.f
+	SIM_CMD="$(SIM_CMD_PREFIX)" SUBGRAPH_SIM_CMD="$(SUBGRAPH_SIM_CMD_PREFIX)" $(PYTHON) dv/run_tests.py --tag perf -j $(JOBS) --build $(BUILD)/tests
 
 # Whole dataset-shaped graphs in both job orders, too long for the fast set
 datasets: $(BUILD)/tb.f
@@ -266,9 +270,32 @@ $(COV_BIN): $(COV_SOURCES)
 coverage: $(COV_BIN)
 	rm -rf $(COV_DIR)/tests
 	-SIM_CMD="$(abspath $(COV_BIN)) +verilator+rand+reset+2 +verilator+seed+{seed}" \
-	  $(PYTHON) dv/run_tests.py --all --exclude-tag dataset_full -j $(JOBS) --build $(COV_DIR)/tests
+	  $(PYTHON) dv/run_tests.py --all --exclude-tag dataset_full --exclude-tag subgraph -j $(JOBS) \
+	  --build $(COV_DIR)/tests
 	$(PYTHON) dv/coverage/cov_report.py --exclude dv/coverage/exclusions.txt \
 	  --binary $(COV_BIN) --out $(COV_DIR)/report $(COV_DIR)/tests
+
+# The subgraph engine's cases in a Verilator build of its testbench, with the
+# same coverage report and target
+COV_SUBGRAPH_BIN := $(COV_DIR)/obj_subgraph/gna_subgraph_tb_cov
+COV_SUBGRAPH_SOURCES := $(wildcard rtl/subgraph/*.f rtl/subgraph/*.sv rtl/if/*.sv rtl/lib/*.sv \
+  $(SUBGRAPH_TB_F) dv/tb_subgraph/*.sv dv/tb/*.sv)
+
+.PHONY: coverage-subgraph
+
+$(COV_SUBGRAPH_BIN): $(COV_SUBGRAPH_SOURCES)
+	mkdir -p $(COV_DIR)
+	$(PYTHON) dv/flatten_filelist.py $(SUBGRAPH_F) $(SUBGRAPH_CHECK_F) $(SUBGRAPH_TB_F) > $(COV_DIR)/tb_subgraph.f
+	verilator --binary --timing --assert --coverage-line --coverage-user --x-initial unique \
+	  -j $(JOBS) -f $(COV_DIR)/tb_subgraph.f --top-module gna_subgraph_tb -Mdir $(COV_DIR)/obj_subgraph \
+	  -o gna_subgraph_tb_cov
+
+coverage-subgraph: $(COV_SUBGRAPH_BIN)
+	rm -rf $(COV_DIR)/subgraph-tests
+	-SUBGRAPH_SIM_CMD="$(abspath $(COV_SUBGRAPH_BIN)) +verilator+rand+reset+2 +verilator+seed+{seed}" \
+	  $(PYTHON) dv/run_tests.py --tag subgraph --exclude-tag perf -j $(JOBS) --build $(COV_DIR)/subgraph-tests
+	$(PYTHON) dv/coverage/cov_report.py --binary $(COV_SUBGRAPH_BIN) --out $(COV_DIR)/subgraph-report \
+	  $(COV_DIR)/subgraph-tests
 
 clean:
 	rm -rf $(BUILD)

@@ -275,26 +275,13 @@ def state_seed(name):
     return zlib.crc32(name.encode()) % 0x7FFFFFFF + 1
 
 
-def run_case(name, case, args):
-    import build_case
-
-    outdir = os.path.join(args.build, name)
-    result = {"name": name, "notes": [], "status": "FAIL", "reason": ""}
-    started = time.time()
-    try:
-        manifest = build_case.CaseBuilder(case, outdir).build()
-    except Exception as error:  # generation failures are reported, never skipped
-        result["reason"] = "generation failed: %s: %s" % (type(error).__name__, error)
-        return result
-    result["notes"].append("generated %d batches, %d initial beats (%.1f s)" % (
-        len(manifest["batches"]), manifest["init_beats"], time.time() - started))
-    if args.gen_only:
-        result["status"] = "GENERATED"
-        return result
-    sim_cmd = os.environ.get("SIM_CMD")
+def simulate(name, case, args, outdir, manifest, variable, result):
+    """Run the testbench on a built case. Returns the log, the problems found and whether
+    the log has its pass line, or no log when the run could not start or timed out."""
+    sim_cmd = os.environ.get(variable)
     if not sim_cmd:
-        result["reason"] = "SIM_CMD is not set, the simulation cannot run"
-        return result
+        result["reason"] = "%s is not set, the simulation cannot run" % variable
+        return None, [], False
     # Give each case its own start state where the command takes a seed
     if "{seed}" in sim_cmd:
         seed = state_seed(name)
@@ -317,11 +304,11 @@ def run_case(name, case, args):
         code = None
     with open(log_path, "w") as handle:
         handle.write(text)
-    passed, failed, reasons, perf, counts = parse_log(text)
+    passed, failed, reasons = parse_log(text)[:3]
     if code is None:
         result["reason"] = "wall-clock time-out after %d s" % case.get("wall_timeout",
                                                                       args.timeout)
-        return result
+        return None, [], False
     problems = []
     if failed:
         problems.append("; ".join(reasons[:3]))
@@ -331,6 +318,31 @@ def run_case(name, case, args):
                                               if lines and not failed else ""))
     if code != 0:
         problems.append("simulator exit code %d" % code)
+    return text, problems, passed
+
+
+def run_case(name, case, args):
+    if case.get("suite") == "subgraph":
+        return run_subgraph_case(name, case, args)
+    import build_case
+
+    outdir = os.path.join(args.build, name)
+    result = {"name": name, "notes": [], "status": "FAIL", "reason": ""}
+    started = time.time()
+    try:
+        manifest = build_case.CaseBuilder(case, outdir).build()
+    except Exception as error:  # generation failures are reported, never skipped
+        result["reason"] = "generation failed: %s: %s" % (type(error).__name__, error)
+        return result
+    result["notes"].append("generated %d batches, %d initial beats (%.1f s)" % (
+        len(manifest["batches"]), manifest["init_beats"], time.time() - started))
+    if args.gen_only:
+        result["status"] = "GENERATED"
+        return result
+    text, problems, passed = simulate(name, case, args, outdir, manifest, "SIM_CMD", result)
+    if text is None:
+        return result
+    perf, counts = parse_log(text)[3:]
 
     # Per-batch figures and cross-checks
     labels = manifest["tbcount_labels"]
@@ -375,6 +387,90 @@ def run_case(name, case, args):
     if problems:
         result["reason"] = "; ".join(problems)
         result["limit_only"] = all(p.startswith("limit exceeded: ") for p in problems)
+    else:
+        result["status"] = "PASS"
+    result["seconds"] = time.time() - started
+    return result
+
+
+def subgraph_figures(label, perf):
+    """Text of the figures of one batch window, and the figures by name."""
+    def counter(name):
+        key = "%s.%s" % (label, name)
+        if key not in perf:
+            raise KeyError("missing PERF %s" % key)
+        return perf[key]
+
+    span = counter("SPAN_CYCLES")
+    figures = {"id_use": ratio(counter("ID_USE"), 64 * span),
+               "lookup_share": ratio(counter("SPAN_LOOKUPS"), span),
+               "limit_use": ratio(counter("LIMIT_USE"), 64 * span)}
+    text = "%s: ID_USE/(64 SPAN_CYCLES) %.1f%%, SPAN_LOOKUPS/SPAN_CYCLES %.1f%%, " \
+        "LIMIT_USE/(64 SPAN_CYCLES) %.1f%% over %d span cycles, %d lookups" % (
+            label, 100 * figures["id_use"], 100 * figures["lookup_share"],
+            100 * figures["limit_use"], span, counter("LOOKUPS"))
+    return text, figures
+
+
+def run_subgraph_case(name, case, args):
+    import build_subgraph_case
+
+    outdir = os.path.join(args.build, name)
+    result = {"name": name, "notes": [], "status": "FAIL", "reason": ""}
+    started = time.time()
+    try:
+        manifest = build_subgraph_case.SubgraphCaseBuilder(case, outdir).build()
+    except Exception as error:  # generation failures are reported, never skipped
+        result["reason"] = "generation failed: %s: %s" % (type(error).__name__, error)
+        return result
+    result["notes"].append("generated %d batches, %d initial beats (%.1f s)" % (
+        len(manifest["batches"]), manifest["init_beats"], time.time() - started))
+    for batch in manifest["batches"]:
+        if batch["code"]:
+            result["notes"].append("%s: error %d, client %d, hop %d, address %s%s" % (
+                batch["label"], batch["code"], batch["client"], batch["hop"],
+                batch["address"], " (or another listed outcome)" if batch["choices"] else ""))
+    if args.gen_only:
+        result["status"] = "GENERATED"
+        return result
+    text, problems, passed = simulate(name, case, args, outdir, manifest, "SUBGRAPH_SIM_CMD",
+                                      result)
+    if text is None:
+        return result
+    perf = parse_log(text)[3]
+
+    # Figures of every batch window, and the targets
+    windows = sorted({key.rsplit(".", 1)[0] for key in perf if key.endswith(".SPAN_CYCLES")})
+    for label in windows:
+        if perf.get(label + ".SPAN_CYCLES"):
+            result["notes"].append(subgraph_figures(label, perf)[0])
+    for key in sorted(perf):
+        if key.endswith(".BATCH_CYCLES"):
+            result["notes"].append("%s: %d batch cycles in its status record" % (
+                key.rsplit(".", 1)[0], perf[key]))
+    for target in manifest["targets"]:
+        label = target["batch"]
+        try:
+            if target["figure"] == "batch_cycles":
+                value = perf["%s.BATCH_CYCLES" % label]
+                result["notes"].append("batch latency of %s: %d cycles (reported)" % (
+                    label, value))
+                continue
+            text_figures, figures = subgraph_figures(label, perf)
+            value = figures[target["figure"]]
+        except (KeyError, ValueError) as error:
+            problems.append("%s of %s cannot be computed: %s" % (target["figure"], label,
+                                                                   error))
+            continue
+        met = value >= target["min"] if "min" in target else True
+        result["notes"].append("%s: %s of %s %.1f%%, target at least %.0f%%" % (
+            "target met" if met else "TARGET MISSED", target["figure"].replace("_", " "),
+            label, 100 * value, 100 * target.get("min", 0)))
+        if not met:
+            problems.append("target missed: %s of %s %.1f%%" % (target["figure"], label,
+                                                                100 * value))
+    if problems:
+        result["reason"] = "; ".join(problems)
     else:
         result["status"] = "PASS"
     result["seconds"] = time.time() - started
