@@ -342,6 +342,8 @@ class SubgraphCaseBuilder:
                   READ_CLASS["walk"])
         for batch in self.batches.values():
             desc = batch["desc"]
+            if desc.is_invalid():
+                continue
             s.add("lookup_range", "%x" % desc.seed_map_addr,
                   "%x" % (desc.seed_map_addr + 4 * max(desc.seed_count, 1)))
             for hop in desc.hop[1:]:
@@ -473,7 +475,7 @@ class SubgraphCaseBuilder:
 
     def forget_outputs(self, batch, status):
         desc = batch["desc"]
-        for _, _, address, data in sm.output_arrays(desc):
+        for _, _, address, data in [] if desc.is_invalid() else sm.output_arrays(desc):
             if len(data):
                 self.memory.forget(address, len(data))
         if status:
@@ -481,6 +483,8 @@ class SubgraphCaseBuilder:
 
     def allow_writes(self, batch, capacity):
         desc = batch["desc"]
+        if desc.is_invalid():
+            return
         if capacity:
             arrays = sm.output_arrays(desc)
         else:
@@ -544,6 +548,8 @@ class SubgraphCaseBuilder:
                 break
         if not done:
             raise CaseError("wait without a submitted batch")
+        for name in done:
+            self.cycle_budget += self.batch_cycles(self.batches[name])
 
         # Wait for the ring to go idle or halt
         if error:
@@ -595,7 +601,6 @@ class SubgraphCaseBuilder:
             else:
                 self.window["exact"] = False
             self.allow_writes(batch, capacity=outcome.error or outcome.counters is None)
-            self.cycle_budget += self.batch_cycles(batch)
 
             # Error registers and the record
             if outcome.error:
@@ -659,7 +664,8 @@ class SubgraphCaseBuilder:
         if outcome.batch is not None:
             lines = len(outcome.batch.reads)
             lookups = outcome.batch.lookups
-        return 4000 + 8 * lookups + 3 * lines + 4 * self.lat_max
+        # Enough for a block that issues one read at a time, so only a hang trips it
+        return 4000 + 16 * lookups + (self.lat_max + 16) * (lines + 2)
 
     def plan_rings(self):
         """Give every submitted batch its ring slot, one ring from the start and one after

@@ -567,7 +567,7 @@ module gna_subgraph_tb;
           id_accepted[arid] = cycles;
           id_batch[arid] = 1'b1;
         end else begin
-          tb_error($sformatf("read 0x%010h issued outside a running batch", araddr));
+          tb_error($sformatf("read 0x%010h issued outside a running batch (%s)", araddr, batch_state.name()));
         end
       end
 
@@ -588,7 +588,7 @@ module gna_subgraph_tb;
                      writes_open
                      ));
         end else if (batch_state != BatchRun) begin
-          tb_error($sformatf("write 0x%010h issued outside a running batch", awaddr));
+          tb_error($sformatf("write 0x%010h issued outside a running batch (%s)", awaddr, batch_state.name()));
         end
       end
       if (write_address) writes_open++;
