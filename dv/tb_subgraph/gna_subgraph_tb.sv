@@ -632,6 +632,64 @@ module gna_subgraph_tb;
   end
   /* verilator lint_on BLKSEQ */
 
+  // Read IDs held by the walk and the fetch against RD_QUOTA, which acts from the cycle after
+  // its write and returns to its reset value in reset
+  localparam logic [ApbAddrWidth-1:0] RdQuotaOffset = 12'h044;
+  localparam int unsigned QuotaWidth = 7;
+  localparam int unsigned QuotaMax = 64;
+  localparam int unsigned WalkQuotaReset = 16;
+  localparam int unsigned FetchQuotaReset = 48;
+
+  int unsigned quota[Classes];
+  int unsigned held[Classes];
+  int unsigned held_peak[Classes];
+  int id_class[ReadIds];
+
+  function automatic int unsigned quota_of(logic [QuotaWidth-1:0] value);
+    if (value == '0) return 1;
+    return (int'(value) > QuotaMax) ? QuotaMax : int'(value);
+  endfunction
+
+  initial begin
+    foreach (held_peak[i]) held_peak[i] = 0;
+  end
+
+  // The counts change in place within the cycle, so the blocking updates are meant.
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    if (rst_ni !== 1'b1) begin
+      quota[ClassDescriptor] = ReadIds;
+      quota[ClassWalk] = WalkQuotaReset;
+      quota[ClassFetch] = FetchQuotaReset;
+      foreach (held[i]) held[i] = 0;
+      foreach (id_class[i]) id_class[i] = -1;
+    end else begin
+      if (read_beat && rlast === 1'b1 && id_class[rid] >= 0) begin
+        held[id_class[rid]]--;
+        id_class[rid] = -1;
+      end
+      if (read_address) begin
+        int kind;
+        kind = read_class(araddr);
+        if (kind >= 0) begin
+          id_class[arid] = kind;
+          held[kind]++;
+          if (held[kind] > held_peak[kind]) held_peak[kind] = held[kind];
+          if (held[kind] > quota[kind])
+            tb_error($sformatf("%s holds %0d read IDs at cycle %0d, RD_QUOTA allows %0d",
+                               kind == ClassWalk ? "walk" : "fetch", held[kind], cycles,
+                               quota[kind]));
+        end
+      end
+      if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && pwrite === 1'b1 &&
+          paddr == RdQuotaOffset) begin
+        quota[ClassWalk]  = quota_of(pwdata[QuotaWidth-1:0]);
+        quota[ClassFetch] = quota_of(pwdata[8+:QuotaWidth]);
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
   // First read address handshake within an armed range
   bit read_armed;
   bit read_hit;
@@ -1281,6 +1339,8 @@ module gna_subgraph_tb;
       if (!done) tb_error("script ended without 'end'");
       $display("TB interrupt sets predicted %0d DONE and %0d ERROR, %0d IRQ_STATUS reads checked",
                irq_done_sets, irq_error_sets, irq_reads_checked);
+      $display("TB read IDs held at most: walk %0d, fetch %0d", held_peak[ClassWalk],
+               held_peak[ClassFetch]);
       $display("TB batches %0d, interrupts seen %0d, errors %0d", batches_seen, irq_rises,
                error_count);
       tb_finish();
