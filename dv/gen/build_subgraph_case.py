@@ -90,25 +90,15 @@ def round_up(value, step):
 
 # Graphs
 
-def chung_lu(rng, spec):
-    """Edges drawn independently with source and destination proportional to the weights,
-    each row in ascending order."""
-    vertices = number(spec["vertices"])
-    edges = number(spec["edges"])
-    weights = float(spec["max_weight"]) * np.arange(1, vertices + 1, dtype=np.float64) \
-        ** -float(spec["exponent"])
-    chance = weights / weights.sum()
-    sources = rng.choice(vertices, size=edges, p=chance)
-    targets = rng.choice(vertices, size=edges, p=chance)
-    order = np.lexsort((targets, sources))
-    row_ptr = np.concatenate([[0], np.cumsum(np.bincount(sources, minlength=vertices))])
-    return graphs.Graph(row_ptr, targets[order])
-
-
-def build_graph(rng, spec):
+def build_graph(rng, spec, seed):
     kind = spec["kind"]
     if kind == "chung_lu":
-        graph = chung_lu(rng, spec)
+        # The system testbench's generator, seeded by the case so that both benches draw the
+        # same graph and weights
+        import chung_lu
+        graph = chung_lu.chung_lu(seed, vertices=number(spec["vertices"]),
+                                  edges=number(spec["edges"]), scale=float(spec["max_weight"]),
+                                  exponent=float(spec["exponent"]))
     elif kind == "explicit":
         graph = graphs.Graph(spec["row_ptr"], spec["col"])
     elif kind == "empty":
@@ -176,7 +166,7 @@ class SubgraphCaseBuilder:
                 "kind", "vertices", "edges", "avg_degree", "max_degree", "pattern", "window",
                 "self_loops", "self_loop_vertices", "max_ratio", "exponent", "max_weight",
                 "row_ptr", "col", "weights", "edits", "name"})
-            graph = build_graph(self.rng, spec)
+            graph = build_graph(self.rng, spec, number(self.case.get("seed", 1)))
             placed = Placed(name, spec)
             if graph is None:
                 # Every vertex of degree 0: the row pointers read zero and hold no region
@@ -198,8 +188,12 @@ class SubgraphCaseBuilder:
                 placed.row_ptr = self.arena.place(
                     4 * len(row_ptr), row_ptr.astype("<u4").view(np.uint8))
                 placed.col_idx = self.arena.place(4 * len(col), col.astype("<u4").view(np.uint8))
-                weights = self.rng.integers(-128, 128, size=len(col)).astype(np.int8) \
-                    if spec.get("weights", True) else np.zeros(len(col), dtype=np.int8)
+                if not spec.get("weights", True):
+                    weights = np.zeros(len(col), dtype=np.int8)
+                elif hasattr(graph, "weights"):
+                    weights = graph.weights
+                else:
+                    weights = self.rng.integers(-128, 128, size=len(col)).astype(np.int8)
                 placed.edge_weight = self.arena.place(len(col), weights.view(np.uint8))
                 placed.degrees = np.diff(graph.row_ptr)
             self.graphs[name] = placed
