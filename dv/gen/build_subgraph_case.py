@@ -57,6 +57,11 @@ STATUS_HOP = 0x30
 STATUS_EPOCH = 0xF00
 STATUS_RESET = 0xC
 SWEEP_CYCLES = 1024
+RESET_VALUES = ((REG_IRQ_STATUS, 0), (REG_IRQ_ENABLE, 0), (REG_RING_BASE_LO, 0),
+                (REG_RING_BASE_HI, 0), (REG_RING_SIZE, 0), (REG_RING_HEAD, 0), (REG_RING_TAIL, 0),
+                (REG_ERR_CODE, 0), (0x02C, 0), (0x030, 0), (0x034, 0),
+                (REG_ARB_SHARE, 0x00040802), (REG_RD_QUOTA, 0x00003010))
+UNLISTED = (0x038, 0x03C, 0x048, 0x0FC, 0x150, 0xFFC)
 EPOCHS = 15
 
 RESPONSES = {"slverr": RESP_SLVERR, "decerr": RESP_DECERR}
@@ -355,6 +360,22 @@ class SubgraphCaseBuilder:
         self.script.apb_write(REG_RING_BASE_LO, base & 0xFFFFFF80)
         self.script.apb_write(REG_RING_BASE_HI, base >> 32)
         self.script.apb_write(REG_RING_SIZE, size)
+
+    def check_register_map(self):
+        """Reset values, a write to a read-only register, the unused address bits and the
+        offsets that the map leaves out, which the APB host expects to fail."""
+        s = self.script
+        for offset, value in RESET_VALUES:
+            s.apb_read(offset, value)
+        s.apb_write(REG_ID, 0)
+        s.apb_read(REG_ID, BLOCK_ID)
+        for offset, value in ((REG_RING_BASE_LO, 0xFFFFFF80), (REG_RING_BASE_HI, 0xFF),
+                              (REG_RING_SIZE, 0xFFFF)):
+            s.apb_write(offset, 0xFFFFFFFF)
+            s.apb_read(offset, value)
+        for offset in UNLISTED:
+            s.apb_write(offset, 0xFFFFFFFF)
+            s.apb_read(offset, 0)
 
     def program_registers(self):
         registers = self.case.get("registers", {})
@@ -703,6 +724,7 @@ class SubgraphCaseBuilder:
         # Registers out of reset, then the ring
         s.apb_read(REG_ID, BLOCK_ID)
         s.apb_read(REG_STATUS, STATUS_RESET)
+        self.check_register_map()
         self.fresh_state()
         self.open_ring(self.rings.pop(0))
         self.program_registers()
