@@ -205,7 +205,10 @@ class SubgraphCaseBuilder:
 
     def place_seed_lists(self):
         for name, spec in self.case.get("seed_lists", {}).items():
-            refuse_unknown("seed list %s" % name, spec, {"values", "graph", "count", "distinct"})
+            refuse_unknown("seed list %s" % name, spec, {"values", "graph", "count", "distinct",
+                                                         "output_of"})
+            if "output_of" in spec:
+                continue
             if "values" in spec:
                 values = [number(v) for v in spec["values"]]
             else:
@@ -221,7 +224,21 @@ class SubgraphCaseBuilder:
 
     # Batches
 
-    def dry_run(self, graph, seeds, spec):
+    def output_seeds(self, name):
+        """A seed list that is the vertex list written by an earlier batch. The dry run reads
+        it from a copy of memory that holds the earlier batch's list."""
+        source = self.batches[self.case["seed_lists"][name]["output_of"]]
+        dry = source["dry"]
+        if dry is None or dry.error:
+            raise CaseError("seed list %s comes from a batch that does not complete" % name)
+        values = list(dry.vertex_list)
+        address = source["arrays"]["vertex_list"]
+        memory = self.memory.copy()
+        memory.load(address, np.asarray(values, dtype="<u4").view(np.uint8))
+        self.seed_lists[name] = (address, values)
+        return memory
+
+    def dry_run(self, graph, seeds, spec, memory=None):
         """Local IDs and edges of a batch with every capacity at its largest."""
         hops = [dict(h) for h in spec["hops"]]
         for h in hops:
@@ -230,7 +247,7 @@ class SubgraphCaseBuilder:
         desc = sm.SubgraphDescriptor(raw)
         if desc.is_invalid():
             return None
-        return sm.run_batch(self.memory, desc)
+        return sm.run_batch(self.memory if memory is None else memory, desc)
 
     def descriptor_bytes(self, graph, seeds, spec, hops, capacity, seed_map, vertex_list,
                          outputs):
@@ -259,9 +276,12 @@ class SubgraphCaseBuilder:
         for name, spec in self.case.get("batches", {}).items():
             refuse_unknown("batch %s" % name, spec, BATCH_KEYS)
             graph = self.graphs[spec["graph"]]
+            memory = None
+            if spec["seeds"] not in self.seed_lists:
+                memory = self.output_seeds(spec["seeds"])
             seeds = self.seed_lists[spec["seeds"]]
             hops = [dict(h) for h in spec["hops"]]
-            dry = self.dry_run(graph, seeds, spec)
+            dry = self.dry_run(graph, seeds, spec, memory)
             # Room beyond the outputs of a batch that completes, and for one that stops,
             # twice its lookups up to the stop
             if dry is None:
