@@ -389,6 +389,8 @@ class SubgraphCaseBuilder:
             s.apb_read(offset, value)
         s.apb_write(REG_ID, 0)
         s.apb_read(REG_ID, BLOCK_ID)
+        s.apb_write(REG_CTRL, 0x6)
+        s.apb_read(REG_CTRL, 0)
         for offset, value in ((REG_RING_BASE_LO, 0xFFFFFF80), (REG_RING_BASE_HI, 0xFF),
                               (REG_RING_SIZE, 0xFFFF)):
             s.apb_write(offset, 0xFFFFFFFF)
@@ -415,6 +417,7 @@ class SubgraphCaseBuilder:
         self.window = {"counters": {}, "exact": True, "sweeps": 1, "batches": 0,
                        "desc_bytes": 0, "label": None}
         self.irq_bits = 0
+        self.disabled = False
         self.last_epoch = 0
         self.last_epoch_known = True
         self.halted = False
@@ -501,6 +504,35 @@ class SubgraphCaseBuilder:
         self.open_ring(self.rings.pop(0))
         self.program_registers()
 
+    def step_control(self, step):
+        """Register writes whose effect the ring rules fix."""
+        s = self.script
+        op = step["op"]
+        if op == "disable":
+            # Clear ENABLE while a batch runs: it finishes and nothing more is fetched
+            s.poll(REG_STATUS, STATUS_BUSY, STATUS_BUSY, self.max_wait())
+            s.apb_write(REG_CTRL, 0)
+            self.disabled = True
+        elif op == "enable":
+            s.apb_write(REG_CTRL, CTRL_ENABLE)
+            self.disabled = False
+        elif op == "abort_idle":
+            # ABORT while no batch runs has no effect
+            s.poll(REG_STATUS, 0, STATUS_BUSY, self.max_wait())
+            s.apb_write(REG_CTRL, CTRL_ENABLE | 0x2)
+        elif op == "busy_ring_write":
+            # Ring base and size writes are ignored while a batch runs
+            s.poll(REG_STATUS, STATUS_BUSY, STATUS_BUSY, self.max_wait())
+            ring = self.ring
+            for offset, value in ((REG_RING_BASE_LO, ring["base"] & 0xFFFFFF80),
+                                  (REG_RING_BASE_HI, ring["base"] >> 32),
+                                  (REG_RING_SIZE, ring["size"])):
+                s.apb_write(offset, value ^ 0x5A00)
+                s.apb_read(offset, value)
+        else:
+            self.irq_enable = number(step["value"])
+            s.apb_write(REG_IRQ_ENABLE, self.irq_enable)
+
     def step_clear_error(self, step):
         self.script.add("clear_inject")
         self.arm_pending()
@@ -581,6 +613,8 @@ class SubgraphCaseBuilder:
             if outcome.error:
                 error = name
                 break
+            if self.disabled:
+                break
         if not done:
             raise CaseError("wait without a submitted batch")
         for name in done:
@@ -589,13 +623,15 @@ class SubgraphCaseBuilder:
         # Wait for the ring to go idle or halt
         if error:
             s.poll(REG_STATUS, STATUS_ERROR, STATUS_BUSY | STATUS_ERROR, self.max_wait())
+        elif self.pending:
+            s.poll(REG_STATUS, 0, STATUS_BUSY | STATUS_ERROR, self.max_wait())
         else:
             s.poll(REG_STATUS, STATUS_EMPTY, STATUS_BUSY | STATUS_ERROR | STATUS_EMPTY,
                    self.max_wait())
         s.add("wait", 12)
 
-        # Ring halt: nothing fetched while the error stands
-        if error and self.pending:
+        # Ring halt: nothing fetched while the error stands or the ring is disabled
+        if self.pending:
             s.add("wait", 400)
         s.add("fetches", self.fetches)
 
@@ -762,6 +798,8 @@ class SubgraphCaseBuilder:
                 self.step_reset(step)
             elif op == "clear_error":
                 self.step_clear_error(step)
+            elif op in ("disable", "enable", "abort_idle", "busy_ring_write", "irq_enable"):
+                self.step_control(step)
             else:
                 raise CaseError("unknown step %s" % op)
         if self.pending:
