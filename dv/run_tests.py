@@ -28,9 +28,20 @@ TBCOUNT_KEYS = ("rd_busy", "rd_beats", "wr_beats", "range_beats", "range_first",
                 "cycles")
 
 
+# Failures that a known-issue entry of a subgraph case can name, by the text of the
+# testbench's or the simulator's error line
+KNOWN_FAILURES = {
+    "cycles": re.compile(r"status record of 0x[0-9a-f]+ gives \d+ cycles, the ports \d+$"),
+    "ready": re.compile(r"gna_subgraph_cmd_checker\.sv:\d+: gna_subgraph_cmd: pready low out of "
+                        r"reset$"),
+}
+ERROR_LINE = re.compile(r"^(?:TB ERROR (?:script line \d+: )?|ERROR: \S+/)(.*)$")
+
+
 def load_known():
     """Known issues by case name. An entry marked [limit] covers only the array-enable
-    limit, so the case still fails on any other problem."""
+    limit, and one marked with names of KNOWN_FAILURES, such as [cycles,ready], only those
+    error lines, so the case still fails on any other problem."""
     known = {}
     if os.path.exists(KNOWN):
         with open(KNOWN) as handle:
@@ -44,6 +55,13 @@ def load_known():
                 if reason.startswith("[limit]"):
                     scope = "limit"
                     reason = reason[len("[limit]"):].strip()
+                elif reason.startswith("["):
+                    names, _, reason = reason[1:].partition("]")
+                    scope = tuple(n.strip() for n in names.split(","))
+                    unknown = [n for n in scope if n not in KNOWN_FAILURES]
+                    if unknown:
+                        raise ValueError("%s: unknown failure names %s" % (name, unknown))
+                    reason = reason.strip()
                 known[name] = (scope, reason or "no reason given")
     return known
 
@@ -53,7 +71,23 @@ def is_known(result, known):
     if result["name"] not in known:
         return False
     scope, _ = known[result["name"]]
-    return scope is None or result.get("limit_only", False)
+    if scope is None:
+        return True
+    if scope == "limit":
+        return result.get("limit_only", False)
+    lines = result.get("error_lines")
+    return bool(lines) and not result.get("other_problems") and all(
+        any(KNOWN_FAILURES[n].search(line) for n in scope) for line in lines)
+
+
+def error_lines(text):
+    """The testbench's and the simulator's error lines of a log, without their prefixes."""
+    lines = []
+    for line in text.splitlines():
+        match = ERROR_LINE.match(line.strip())
+        if match:
+            lines.append(match.group(1))
+    return lines
 
 
 def load_cases():
@@ -438,6 +472,7 @@ def run_subgraph_case(name, case, args):
     if text is None:
         return result
     perf = parse_log(text)[3]
+    result["error_lines"] = error_lines(text)
 
     # Figures of every batch window, and the targets
     windows = sorted({key.rsplit(".", 1)[0] for key in perf if key.endswith(".SPAN_CYCLES")})
@@ -461,6 +496,7 @@ def run_subgraph_case(name, case, args):
         except (KeyError, ValueError) as error:
             problems.append("%s of %s cannot be computed: %s" % (target["figure"], label,
                                                                    error))
+            result["other_problems"] = True
             continue
         met = value >= target["min"] if "min" in target else True
         result["notes"].append("%s: %s of %s %.1f%%, target at least %.0f%%" % (
@@ -469,6 +505,7 @@ def run_subgraph_case(name, case, args):
         if not met:
             problems.append("target missed: %s of %s %.1f%%" % (target["figure"], label,
                                                                 100 * value))
+            result["other_problems"] = True
     if problems:
         result["reason"] = "; ".join(problems)
     else:
@@ -559,8 +596,10 @@ def main():
         if status == "KNOWN":
             print("        known issue: %s" % known[result["name"]][1])
         elif status == "FAIL" and result["name"] in known:
-            print("        known issue covers only the array-enable limit: %s" %
-                  known[result["name"]][1])
+            scope, reason = known[result["name"]]
+            covered = "the array-enable limit" if scope == "limit" else \
+                "the failures %s" % ", ".join(scope)
+            print("        known issue covers only %s: %s" % (covered, reason))
         results.append(result)
 
     print("running %d cases%s" % (len(names), "" if args.no_model_check
