@@ -32,10 +32,15 @@ TBCOUNT_KEYS = ("rd_busy", "rd_beats", "wr_beats", "range_beats", "range_first",
 # testbench's or the simulator's error line
 KNOWN_FAILURES = {
     "cycles": re.compile(r"status record of 0x[0-9a-f]+ gives \d+ cycles, the ports \d+$"),
-    "ready": re.compile(r"gna_subgraph_cmd_checker\.sv:\d+: gna_subgraph_cmd: pready low out of "
-                        r"reset$"),
+    "ready": re.compile(r"gna_subgraph_cmd_checker\.sv:\d+: .*gna_subgraph_cmd: pready low out "
+                        r"of reset$"),
 }
-ERROR_LINE = re.compile(r"^(?:TB ERROR (?:script line \d+: )?|ERROR: \S+/)(.*)$")
+
+# Error lines of the testbench, of the simulator's assertions and of Verilator's, and the
+# testbench's own verdict, which only follows the others
+ERROR_LINE = re.compile(r"^(?:TB ERROR (?:script line \d+: )?|(?:ERROR|FATAL): \S*/|(?:\[\d+\] )?%(?:Error|Fatal)"
+                        r": \S*/)(.*)$")
+VERDICT_LINE = re.compile(r"gna_tb_pkg\.sv:\d+: (?:.*testbench failed with \d+ errors|Verilog \$stop)$")
 
 
 def load_known():
@@ -85,7 +90,7 @@ def error_lines(text):
     lines = []
     for line in text.splitlines():
         match = ERROR_LINE.match(line.strip())
-        if match:
+        if match and not VERDICT_LINE.search(line.strip()):
             lines.append(match.group(1))
     return lines
 
