@@ -35,7 +35,7 @@ ci: lint elab-gates formal coverage mutants test
 # Testbench builds that slang reads besides the shipped design: the top-level
 # testbench and the unit testbenches as the simulator builds them
 SLANG_BENCHES := gna_tb gna_mem_tb gna_fifo_tb gna_simd_core_tb gna_sampler_tb gna_subgraph_table_tb \
-  gna_subgraph_write_tb gna_subgraph_walk_tb gna_subgraph_fetch_tb gna_subgraph_cmd_tb gna_gl
+  gna_subgraph_write_tb gna_subgraph_walk_tb gna_subgraph_fetch_tb gna_subgraph_cmd_tb gna_subgraph_tb gna_gl
 slang_gna_tb := --top gna_tb -f $(RTL_F) -f $(CHECK_F) -f $(TB_F)
 slang_gna_mem_tb := --top gna_mem_tb -f dv/unit/mem/mem.f
 slang_gna_fifo_tb := --top gna_fifo_tb -f dv/unit/fifo/fifo.f
@@ -45,6 +45,7 @@ slang_gna_subgraph_table_tb := --top gna_subgraph_table_tb -f dv/unit/subgraph_t
 slang_gna_subgraph_write_tb := --top gna_subgraph_write_tb -f dv/unit/subgraph_write/subgraph_write.f
 slang_gna_subgraph_walk_tb := --top gna_subgraph_walk_tb -f dv/unit/subgraph_walk/subgraph_walk.f
 slang_gna_subgraph_fetch_tb := --top gna_subgraph_fetch_tb -f dv/unit/subgraph_fetch/subgraph_fetch.f
+slang_gna_subgraph_tb := --top gna_subgraph_tb -f $(SUBGRAPH_F) -f $(SUBGRAPH_CHECK_F) -f $(SUBGRAPH_TB_F)
 slang_gna_subgraph_cmd_tb := --top gna_subgraph_cmd_tb -f dv/unit/subgraph_cmd/subgraph_cmd.f
 
 # Read the gate-level bench with the RTL top in place of the netlist, which
