@@ -175,7 +175,7 @@ laid out.
   Each status record counts one cycle less than the ports show from the
   descriptor's read address to the status write address, and six or seven
   more for the batch after a failed descriptor fetch or status write. The
-  command unit's checker finds pready low in the first cycle after reset. After
+  command unit's checker finds pready low at the edge where the block leaves reset. After
   a read or write error during a hop, error 5 or 6 in hop 2, an ABORT during a
   hop or a table overflow, the block sets the error registers and STATUS.ERROR
   but stays busy and never writes the status record. The Verilator build of
