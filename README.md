@@ -169,18 +169,14 @@ laid out.
   yet, and a beat waits a cycle for the buffer's write port, so a stream takes
   at most 16 entries in 17 cycles. The sampler shared with gna_edge, and
   sample limits other than powers of two in gna_top, are not in yet.
-- Every top-level case of the subgraph engine (`sg_*`, in `make test` and
-  `make test-all`) fails on the first gna_subgraph_top and is listed in
-  `dv/tests/known_issues.txt`, most of them only for the failures named there.
-  Each status record counts one cycle less than the ports show from the
-  descriptor's read address to the status write address, and six or seven
-  more for the batch after a failed descriptor fetch or status write. The
-  command unit's checker finds pready low at the edge where the block leaves reset. After
-  a read or write error during a hop, error 5 or 6 in hop 2, an ABORT during a
-  hop or a table overflow, the block sets the error registers and STATUS.ERROR
-  but stays busy and never writes the status record. The Verilator build of
-  `make coverage-subgraph` stops at a combinational loop that Verilator reports
-  in the fetch unit (UNOPTFLAT), so no coverage of the top is measured.
+- Ten top-level cases of the subgraph engine fail and are listed in
+  `dv/tests/known_issues.txt`. After a read or write error during a hop,
+  error 5 or 6 in a hop, an ABORT during a hop or a table overflow, the block
+  sets the error registers and STATUS.ERROR but stays busy with no transfer
+  open and never writes the status record. A stop after the last hop's reads,
+  such as errors 9 and 10 at the end of a hop, completes. The Verilator build
+  of `make coverage-subgraph` stops at a combinational loop that Verilator
+  reports in the fetch unit (UNOPTFLAT), so no coverage of the top is measured.
 - The subgraph table's proof is bounded at 20 steps (small table, 4-bit keys).
   An unbounded proof did not finish. Its vertex list is one single-port RAM, so
   the walk's reads wait in every cycle that assigns a new local ID.
