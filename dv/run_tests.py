@@ -28,25 +28,9 @@ TBCOUNT_KEYS = ("rd_busy", "rd_beats", "wr_beats", "range_beats", "range_first",
                 "cycles")
 
 
-# Failures that a known-issue entry of a subgraph case can name, by the text of the
-# testbench's or the simulator's error line
-KNOWN_FAILURES = {
-    "cycles": re.compile(r"status record of 0x[0-9a-f]+ gives \d+ cycles, the ports \d+$"),
-    "ready": re.compile(r"gna_subgraph_cmd_checker\.sv:\d+: .*gna_subgraph_cmd: pready low out "
-                        r"of reset$"),
-}
-
-# Error lines of the testbench, of the simulator's assertions and of Verilator's, and the
-# testbench's own verdict, which only follows the others
-ERROR_LINE = re.compile(r"^(?:TB ERROR (?:script line \d+: )?|(?:ERROR|FATAL): \S*/|(?:\[\d+\] )?%(?:Error|Fatal)"
-                        r": \S*/)(.*)$")
-VERDICT_LINE = re.compile(r"gna_tb_pkg\.sv:\d+: (?:.*testbench failed with \d+ errors|Verilog \$stop)$")
-
-
 def load_known():
     """Known issues by case name. An entry marked [limit] covers only the array-enable
-    limit, and one marked with names of KNOWN_FAILURES, such as [cycles,ready], only those
-    error lines, so the case still fails on any other problem."""
+    limit, so the case still fails on any other problem."""
     known = {}
     if os.path.exists(KNOWN):
         with open(KNOWN) as handle:
@@ -60,13 +44,6 @@ def load_known():
                 if reason.startswith("[limit]"):
                     scope = "limit"
                     reason = reason[len("[limit]"):].strip()
-                elif reason.startswith("["):
-                    names, _, reason = reason[1:].partition("]")
-                    scope = tuple(n.strip() for n in names.split(","))
-                    unknown = [n for n in scope if n not in KNOWN_FAILURES]
-                    if unknown:
-                        raise ValueError("%s: unknown failure names %s" % (name, unknown))
-                    reason = reason.strip()
                 known[name] = (scope, reason or "no reason given")
     return known
 
@@ -76,23 +53,7 @@ def is_known(result, known):
     if result["name"] not in known:
         return False
     scope, _ = known[result["name"]]
-    if scope is None:
-        return True
-    if scope == "limit":
-        return result.get("limit_only", False)
-    lines = result.get("error_lines")
-    return bool(lines) and not result.get("other_problems") and all(
-        any(KNOWN_FAILURES[n].search(line) for n in scope) for line in lines)
-
-
-def error_lines(text):
-    """The testbench's and the simulator's error lines of a log, without their prefixes."""
-    lines = []
-    for line in text.splitlines():
-        match = ERROR_LINE.match(line.strip())
-        if match and not VERDICT_LINE.search(line.strip()):
-            lines.append(match.group(1))
-    return lines
+    return scope is None or result.get("limit_only", False)
 
 
 def load_cases():
@@ -477,7 +438,6 @@ def run_subgraph_case(name, case, args):
     if text is None:
         return result
     perf = parse_log(text)[3]
-    result["error_lines"] = error_lines(text)
 
     # Figures of every batch window, and the targets
     windows = sorted({key.rsplit(".", 1)[0] for key in perf if key.endswith(".SPAN_CYCLES")})
@@ -501,7 +461,6 @@ def run_subgraph_case(name, case, args):
         except (KeyError, ValueError) as error:
             problems.append("%s of %s cannot be computed: %s" % (target["figure"], label,
                                                                    error))
-            result["other_problems"] = True
             continue
         met = value >= target["min"] if "min" in target else True
         result["notes"].append("%s: %s of %s %.1f%%, target at least %.0f%%" % (
@@ -510,7 +469,6 @@ def run_subgraph_case(name, case, args):
         if not met:
             problems.append("target missed: %s of %s %.1f%%" % (target["figure"], label,
                                                                 100 * value))
-            result["other_problems"] = True
     if problems:
         result["reason"] = "; ".join(problems)
     else:
@@ -601,10 +559,8 @@ def main():
         if status == "KNOWN":
             print("        known issue: %s" % known[result["name"]][1])
         elif status == "FAIL" and result["name"] in known:
-            scope, reason = known[result["name"]]
-            covered = "the array-enable limit" if scope == "limit" else \
-                "the failures %s" % ", ".join(scope)
-            print("        known issue covers only %s: %s" % (covered, reason))
+            print("        known issue covers only the array-enable limit: %s" %
+                  known[result["name"]][1])
         results.append(result)
 
     print("running %d cases%s" % (len(names), "" if args.no_model_check
