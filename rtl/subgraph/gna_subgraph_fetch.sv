@@ -154,8 +154,10 @@ module gna_subgraph_fetch
   logic error;
   logic [SlotWidth-1:0] error_slot;
   logic issue_idle;
-  logic [Streams-1:0] buffer_req;
-  logic [Streams-1:0] buffer_grant;
+  logic index_buffer_req;
+  logic weight_buffer_req;
+  logic index_buffer_grant;
+  logic weight_buffer_grant;
   logic [Streams-1:0][BufferAddrWidth-1:0] buffer_addr;
   logic buffer_priority_q;
   logic buffer_re;
@@ -498,15 +500,15 @@ module gna_subgraph_fetch
   );
 
   // Share the buffer's read port between the streams
-  assign buffer_grant[0] = buffer_req[0] && (!buffer_req[1] || !buffer_priority_q);
-  assign buffer_grant[1] = buffer_req[1] && (!buffer_req[0] || buffer_priority_q);
-  assign buffer_re = (buffer_req != '0);
-  assign buffer_raddr = buffer_grant[1] ? buffer_addr[1] : buffer_addr[0];
+  assign index_buffer_grant = index_buffer_req && (!weight_buffer_req || !buffer_priority_q);
+  assign weight_buffer_grant = weight_buffer_req && (!index_buffer_req || buffer_priority_q);
+  assign buffer_re = index_buffer_req || weight_buffer_req;
+  assign buffer_raddr = weight_buffer_grant ? buffer_addr[1] : buffer_addr[0];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       buffer_priority_q <= 1'b0;
-    end else if (buffer_req == '1) begin
+    end else if (index_buffer_req && weight_buffer_req) begin
       buffer_priority_q <= !buffer_priority_q;
     end
   end
@@ -524,8 +526,8 @@ module gna_subgraph_fetch
       .block_slot_i  (ready_slot[0]),
       .block_first_i (ready_first[0]),
       .block_last_i  (ready_last[0]),
-      .buffer_req_o  (buffer_req[0]),
-      .buffer_grant_i(buffer_grant[0]),
+      .buffer_req_o  (index_buffer_req),
+      .buffer_grant_i(index_buffer_grant),
       .buffer_addr_o (buffer_addr[0]),
       .buffer_data_i (buffer_rdata),
       .info_re_o     (info_re[0]),
@@ -553,8 +555,8 @@ module gna_subgraph_fetch
       .block_slot_i  (ready_slot[1]),
       .block_first_i (ready_first[1]),
       .block_last_i  (ready_last[1]),
-      .buffer_req_o  (buffer_req[1]),
-      .buffer_grant_i(buffer_grant[1]),
+      .buffer_req_o  (weight_buffer_req),
+      .buffer_grant_i(weight_buffer_grant),
       .buffer_addr_o (buffer_addr[1]),
       .buffer_data_i (buffer_rdata),
       .info_re_o     (info_re[1]),

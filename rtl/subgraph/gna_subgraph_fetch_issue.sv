@@ -69,7 +69,6 @@ module gna_subgraph_fetch_issue
   // The table is indexed by the block number of a response tag, so it has every
   // entry that the tag's bits can name
   logic [Blocks-1:0] free_q;
-  logic [TableDepth-1:0] done_q;
   logic [TableDepth-1:0] stale_q;
   logic [TableDepth-1:0] kind_q;
   logic [SlotWidth-1:0] slot_q[TableDepth];
@@ -80,7 +79,6 @@ module gna_subgraph_fetch_issue
 
   // Request register
   logic req_valid_q;
-  logic [BlockWidth-1:0] req_block_q;
   logic load;
   logic pick;
   logic priority_q;
@@ -169,7 +167,6 @@ module gna_subgraph_fetch_issue
 
   always_ff @(posedge clk_i) begin
     if (load) begin
-      req_block_q     <= free_block;
       rd.req_addr     <= {picked.line, {$clog2(BeatBytes) {1'b0}}};
       rd.req_beats_m1 <= ReqBeatsWidth'(picked.beats_m1);
       rd.req_tag      <= {picked.hop, (TagHopLsb - BlockWidth)'(0), free_block};
@@ -210,16 +207,11 @@ module gna_subgraph_fetch_issue
   // Block table
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      done_q  <= '0;
       stale_q <= '0;
     end else begin
       for (int unsigned b = 0; b < TableDepth; b++) begin
         if (load && (free_block == BlockWidth'(b))) begin
-          done_q[b]  <= 1'b0;
           stale_q[b] <= 1'b0;
-        end
-        if (complete && (rsp_block_q == BlockWidth'(b))) begin
-          done_q[b] <= 1'b1;
         end
         if (clear_i) begin
           stale_q[b] <= 1'b1;
