@@ -80,17 +80,25 @@ module gna_subgraph_fetch_extract
   assign take = (state_q == StateIdle) || finish;
   assign start = take && block_valid_i && buffer_grant_i && !clear_i;
 
+  // Ask for the return buffer's port apart from the steps below, which read the
+  // grant, so that the two streams' requests and grants form no loop
+  always_comb begin
+    if (take) begin
+      buffer_req_o = block_valid_i;
+    end else begin
+      buffer_req_o = !match;
+    end
+  end
+
   // Step through the beats and entries of the block
   always_comb begin
     state_d = state_q;
     beat_d = beat_q;
     entry_d = entry_q;
-    buffer_req_o = 1'b0;
     buffer_addr_o = {block_q, beat_q};
     info_re_o = 1'b0;
     info_addr_o = {slot_q, entry_q + 1'b1};
     if (take) begin
-      buffer_req_o = block_valid_i;
       buffer_addr_o = {block_i, BurstBeatsWidth'(0)};
       info_addr_o = {block_slot_i, block_first_i};
       state_d = StateIdle;
@@ -105,12 +113,10 @@ module gna_subgraph_fetch_extract
       entry_d   = entry_q + 1'b1;
       state_d   = StateWalk;
     end else if (walking) begin
-      buffer_req_o = 1'b1;
       buffer_addr_o = {block_q, info_beat_i};
       beat_d = info_beat_i;
       state_d = buffer_grant_i ? StateFill : StateLoad;
     end else begin
-      buffer_req_o = 1'b1;
       if (buffer_grant_i) begin
         state_d = StateFill;
       end
