@@ -30,7 +30,7 @@ lint_waivers_gna_subgraph_top := rtl/lint/subgraph_table_waivers.vlt rtl/lint/su
 
 .PHONY: ci lint elab elab-gates test test-all unit formal synth pnr gl clean
 
-ci: lint elab-gates formal coverage mutants test
+ci: lint elab-gates formal coverage coverage-subgraph mutants test
 
 # Testbench builds that slang reads besides the shipped design: the top-level
 # testbench and the unit testbenches as the simulator builds them
