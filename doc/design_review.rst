@@ -423,3 +423,77 @@ severity, the fix and the test or run that covers it.
      - None needed.
      - ``review_store_bitmap_retag_wait``, ``review_store_sched_abort_reuse``,
        ``store_bitmap_*``, ``store_sched_*``
+
+Revision 2: the subgraph engine
+-------------------------------
+
+The plan of the subgraph engine was reviewed before design work by a reviewer
+who had no part in it, who worked the target batch, the table's emptying and
+the bit-exact claim through the plan. Each row gives the finding, its severity,
+the fix now in the design and the test or run that covers it. Cases named
+``sg_*`` run on the subgraph testbench and ``sys_*`` on the system testbench,
+both under ``make test-all``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Finding
+     - Severity
+     - Fix
+     - Covering test or run
+   * - S1. A target batch of 256 seeds with fanouts 16 and 8 on a power-law
+       graph of 65,536 vertices and average degree 16 reaches about 22,000
+       local IDs, more than the 16,384 a batch can hold, so it would stop
+       with a capacity error and the limit-use figure could not be taken.
+     - high
+     - The target batch has 128 seeds on a Chung-Lu graph fixed in the
+       specification (about 12,000 local IDs), and the latency batch 64.
+     - ``sg_perf_limit_use``, which requires the batch to complete without
+       error and reports its local IDs
+   * - S2. With one epoch per bucket and one RAM per way, a batch that writes
+       a new key into way 0 of a stale bucket marks the whole bucket current,
+       so an old key left in way 1 hits with the old batch's local ID. After
+       reset the RAMs can hold contents that look current. A sweep before
+       every batch costs 1,024 cycles, which the descriptor and seed reads do
+       not hide.
+     - high
+     - Every entry carries its own epoch, and a bucket is written whole. A
+       sweep runs after every reset and after the batch that takes epoch 15,
+       lookups wait for it, and no stop or abort cuts it short.
+     - The table's unit tests (a stale way beside a current one, epoch wrap,
+       random start state), ``sg_back_to_back_shared``, ``sg_epochs``,
+       ``sg_reset_traffic`` and the table proof in ``make formal``
+   * - S3. The bit-exact claim fails when the host picks each layer's job
+       order by bytes moved, because the full graph and the mini-batch can
+       then round in different orders. Fanouts that are not powers of two had
+       no stratum rule shared with the GNN engine.
+     - high
+     - Both sides run each layer in the same order. One sampler module with
+       stratum bounds floor(s deg / K) for every K from 1 to 32, by a
+       reciprocal multiply, serves gna_edge and the subgraph fetch, and
+       SAMPLE_LIMIT takes every value from 1 to 32.
+     - ``sys_*`` in both job orders with fanouts 25 and 10,
+       ``sampling_limit_3``, ``sampling_limit_10``, ``sampling_limit_25`` and
+       the sampler's unit testbench
+   * - M1. Row pointers need C + 1 entries when the batch reaches its vertex
+       capacity C, and a full last beat writes past an array's end (a
+       capacity of 17 entries would write bytes 68 to 127).
+     - low
+     - The row-pointer capacity is C + 1, and the last beat of every array
+       carries strobes on its own bytes only.
+     - ``sg_capacity_vertex`` (C reached exactly, and exceeded by one), with
+       the memory image compared past every array's end in every case
+   * - M2. The fetch's return buffer had no size, and extracting the weights
+       through the index path halved the rate of graphs bound by the table.
+     - low
+     - The buffer holds 192 beats, 48 reads of 4 beats at the fetch's reset
+       quota, reserved before each read. Indices and weights are extracted by
+       two streams, one entry each per cycle.
+     - ``sg_perf_limit_use`` and ``sg_perf_table_bound``, which reports
+       lookups per cycle
+   * - M3. The write traffic was put at under 0.1 beat per cycle, where
+       weights make it about 0.13.
+     - low
+     - The figure is corrected in the specification's budget.
+     - None needed.
