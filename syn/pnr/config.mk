@@ -52,6 +52,7 @@ utilization_gna_comb_pe = 20
 utilization_gna_subgraph_table = 20
 utilization_gna_subgraph_walk = 45
 utilization_gna_subgraph_fetch = 35
+utilization_gna_subgraph_cmd = 50
 
 # Clock-tree insertion delay of the combination engine's modules in ps, the
 # least at the register clock pins over WC and BC (at BC in every module), as
@@ -130,8 +131,8 @@ hold_margin_gna_sched = 25
 # or from an earlier layout, can exceed the least delay of the next layout,
 # which check_reports.py fails.
 
-# Clock-tree stage at 0, 74.8 ps
-clock_latency_gna_cmd = 74
+# 0.85 of the clock-tree stage at 0, 74.9 ps
+clock_latency_gna_cmd = 63
 # Layout at 117, 96.2 ps
 clock_latency_gna_mem = 96
 # 0.85 of the clock-tree stage at 0, 84.1 ps
@@ -161,6 +162,8 @@ clock_latency_gna_subgraph_write = 82
 clock_latency_gna_subgraph_walk = 71
 # 0.85 of the clock-tree stage at 0, 145.3 ps
 clock_latency_gna_subgraph_fetch = 123
+# 0.85 of the clock-tree stage at 0, 73.2 ps
+clock_latency_gna_subgraph_cmd = 62
 
 # Stop a unit without a figure rather than lay it out at 0
 ifeq ($(strip $(clock_latency_$(PNR_UNIT))),)
