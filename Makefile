@@ -175,16 +175,16 @@ formal:
 	cd formal/subgraph && for task in prove cover; do \
 	  sby -f table.sby -d $(CURDIR)/$(BUILD)/formal/table_$$task $$task || exit 1; done
 
-# The subgraph engine is synthesized from its own list, which holds none of
-# the GNN engine's units, so its units replace those of SYNTH_UNITS
-ifeq ($(SYNTH_FILES),$(SUBGRAPH_F))
-SYNTH_UNITS = $(SUBGRAPH_UNITS)
+# Synthesis, layouts and equivalence checks of the subgraph engine read its own
+# list. A list that mixes its tops with the GNN engine's units is not supported.
+ifneq ($(filter $(SUBGRAPH_TOPS),$(SYNTH_TOPS) $(PNR_UNITS) $(EQ_UNITS)),)
+SYNTH_FILES := $(SUBGRAPH_F)
 endif
 
-# Layouts and equivalence checks of the subgraph units read the same list.
-# A list that mixes them with the GNN engine's units is not supported.
-ifneq ($(filter $(SUBGRAPH_UNITS),$(PNR_UNITS) $(EQ_UNITS)),)
-SYNTH_FILES := $(SUBGRAPH_F)
+# That list holds none of the GNN engine's units, so its units replace those
+# of SYNTH_UNITS
+ifeq ($(SYNTH_FILES),$(SUBGRAPH_F))
+SYNTH_UNITS = $(SUBGRAPH_UNITS)
 endif
 
 # Full-size synthesis and timing, see tools/README.rst
