@@ -14,6 +14,11 @@ sim_run = $(SIM_TOOL) sim -f $(1) --top $(2) --seed $(3) --cache $(BUILD)/sim-ca
 # Prefix that the test runner completes with plusargs
 SIM_CMD_PREFIX = $(SIM_TOOL) sim -f $(abspath $(BUILD)/tb.f) --top gna_tb --cache $(abspath $(BUILD)/sim-cache) $(SIM_RANDOM_STATE)
 
+# Prefix of the system testbench, both blocks from a random start state
+SYSTEM_SIM_CMD = $(SIM_TOOL) sim -f $(abspath $(BUILD)/system_tb.f) --top gna_system_tb \
+  --cache $(abspath $(BUILD)/sim-cache-system) --two-state=random:$(SEED) \
+  --two-state-module gna_top --two-state-module gna_subgraph_top
+
 # Random start state for the design under test
 SIM_RANDOM_STATE = --two-state=random:$(SEED) --two-state-module gna_top
 
