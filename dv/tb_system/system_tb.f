@@ -1,0 +1,7 @@
+dv/tb/gna_tb_pkg.sv
+dv/tb/gna_tb_axi_mem.sv
+dv/tb/gna_tb_axi_checker.sv
+dv/tb/gna_tb_apb_host.sv
+dv/tb/gna_tb_apb_checker.sv
+dv/tb/gna_tb_irq_monitor.sv
+dv/tb_system/gna_system_tb.sv
