@@ -11,6 +11,7 @@ include tools/tools.mk
 RTL_F := rtl/gna.f
 CHECK_F := rtl/gna_checkers.f
 TB_F := dv/tb/tb.f
+SYSTEM_TB_F := dv/tb_system/system_tb.f
 SUBGRAPH_F := rtl/subgraph/subgraph.f
 SUBGRAPH_CHECK_F := rtl/subgraph/subgraph_checkers.f
 SUBGRAPH_UNITS := gna_subgraph_table gna_subgraph_write
@@ -90,15 +91,20 @@ elab-gates: elab
 $(BUILD)/tb.f: FORCE | $(BUILD)
 	$(PYTHON) dv/flatten_filelist.py $(RTL_F) $(CHECK_F) $(TB_F) > $@
 
+# Both blocks with their checkers, each source once
+$(BUILD)/system_tb.f: FORCE | $(BUILD)
+	$(PYTHON) dv/flatten_filelist.py $(RTL_F) $(CHECK_F) $(SUBGRAPH_F) $(SUBGRAPH_CHECK_F) \
+	  $(SYSTEM_TB_F) | awk '!seen[$$0]++' > $@
+
 FORCE:
 
 # Self-checking tests of the fast set
-test: $(BUILD)/tb.f unit
-	SIM_CMD="$(SIM_CMD_PREFIX)" $(PYTHON) dv/run_tests.py --tag $(TAGS) -j $(JOBS) --build $(BUILD)/tests
+test: $(BUILD)/tb.f $(BUILD)/system_tb.f unit
+	SIM_CMD="$(SIM_CMD_PREFIX)" SYSTEM_SIM_CMD="$(SYSTEM_SIM_CMD)" $(PYTHON) dv/run_tests.py --tag $(TAGS) -j $(JOBS) --build $(BUILD)/tests
 
 # Every defined case
-test-all: $(BUILD)/tb.f
-	SIM_CMD="$(SIM_CMD_PREFIX)" $(PYTHON) dv/run_tests.py --all --exclude-tag dataset_full -j $(JOBS) --build $(BUILD)/tests
+test-all: $(BUILD)/tb.f $(BUILD)/system_tb.f
+	SIM_CMD="$(SIM_CMD_PREFIX)" SYSTEM_SIM_CMD="$(SYSTEM_SIM_CMD)" $(PYTHON) dv/run_tests.py --all --exclude-tag dataset_full -j $(JOBS) --build $(BUILD)/tests
 
 # Cases that measure the performance targets
 perf: $(BUILD)/tb.f
@@ -266,7 +272,8 @@ $(COV_BIN): $(COV_SOURCES)
 coverage: $(COV_BIN)
 	rm -rf $(COV_DIR)/tests
 	-SIM_CMD="$(abspath $(COV_BIN)) +verilator+rand+reset+2 +verilator+seed+{seed}" \
-	  $(PYTHON) dv/run_tests.py --all --exclude-tag dataset_full -j $(JOBS) --build $(COV_DIR)/tests
+	  $(PYTHON) dv/run_tests.py --all --exclude-tag dataset_full --exclude-tag system -j $(JOBS) \
+	  --build $(COV_DIR)/tests
 	$(PYTHON) dv/coverage/cov_report.py --exclude dv/coverage/exclusions.txt \
 	  --binary $(COV_BIN) --out $(COV_DIR)/report $(COV_DIR)/tests
 

@@ -275,25 +275,36 @@ def state_seed(name):
     return zlib.crc32(name.encode()) % 0x7FFFFFFF + 1
 
 
-def run_case(name, case, args):
-    import build_case
+# Builder module, class and simulation command of each suite of cases
+SUITES = {
+    None: ("build_case", "CaseBuilder", "SIM_CMD"),
+    "system": ("system_case", "SystemCaseBuilder", "SYSTEM_SIM_CMD"),
+}
 
+
+def run_case(name, case, args):
     outdir = os.path.join(args.build, name)
     result = {"name": name, "notes": [], "status": "FAIL", "reason": ""}
     started = time.time()
+    suite = case.get("suite")
+    if suite not in SUITES:
+        result["reason"] = "unknown suite %s" % suite
+        return result
+    module, builder, sim_variable = SUITES[suite]
     try:
-        manifest = build_case.CaseBuilder(case, outdir).build()
+        manifest = getattr(__import__(module), builder)(case, outdir).build()
     except Exception as error:  # generation failures are reported, never skipped
         result["reason"] = "generation failed: %s: %s" % (type(error).__name__, error)
         return result
     result["notes"].append("generated %d batches, %d initial beats (%.1f s)" % (
         len(manifest["batches"]), manifest["init_beats"], time.time() - started))
+    result["notes"] += manifest.get("notes", [])
     if args.gen_only:
         result["status"] = "GENERATED"
         return result
-    sim_cmd = os.environ.get("SIM_CMD")
+    sim_cmd = os.environ.get(sim_variable)
     if not sim_cmd:
-        result["reason"] = "SIM_CMD is not set, the simulation cannot run"
+        result["reason"] = "%s is not set, the simulation cannot run" % sim_variable
         return result
     # Give each case its own start state where the command takes a seed
     if "{seed}" in sim_cmd:
