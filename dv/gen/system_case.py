@@ -29,9 +29,8 @@ GNN_REG = SG_REG
 CTRL_ENABLE = 1
 CTRL_CLEAR_COUNTERS = 8
 
-# Subgraph counters that the system bench reads: those the model makes exact, within the
-# offsets that the shared APB host knows, and the span counters for the log
-SG_EXACT = [name for name, offset in sm.COUNTER_OFFSETS.items() if offset <= 0x13C]
+# Subgraph counters that the model makes exact, and the span counters for the log
+SG_EXACT = list(sm.COUNTER_OFFSETS)
 SG_REPORTED = [("CYCLES", 0x100), ("SPAN_CYCLES", 0x104), ("ID_USE", 0x108),
                ("SPAN_LOOKUPS", 0x10C), ("LIMIT_USE", 0x110)]
 

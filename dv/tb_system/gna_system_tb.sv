@@ -19,6 +19,13 @@ module gna_system_tb;
   localparam int unsigned SubgraphBlock = 0;
   localparam int unsigned GnnBlock = 1;
 
+  // Register map, burst length and descriptor shape of each block
+  localparam logic [ApbAddrWidth-1:0] LastCounter[Blocks] = '{12'h14C, 12'h13C};
+  localparam int unsigned MaxBurstBeats[Blocks] = '{4, gna_pkg::MaxReqBeats};
+  localparam logic [7:0] DescriptorLength[Blocks] = '{8'd1, 8'd3};
+  localparam logic [AddrWidth-1:0] StatusBeatOffset[Blocks] = '{AddrWidth'('h40), AddrWidth'('hC0)};
+  localparam int unsigned DescriptorAlignWidth[Blocks] = '{7, 8};
+
   logic clk;
   logic rst_ni;
   logic test_mode;
@@ -177,7 +184,13 @@ module gna_system_tb;
       .m_axi_bready_o (bready[GnnBlock])
   );
 
-  // Memory ports, checkers and hosts of each block
+  // Interrupt monitor counts of each block
+  int unsigned irq_rises[Blocks];
+  int unsigned irq_done_sets[Blocks];
+  int unsigned irq_error_sets[Blocks];
+  int unsigned irq_reads_checked[Blocks];
+
+  // Memory ports, checkers, hosts and interrupt monitors of each block
   for (genvar block = 0; block < Blocks; block++) begin : g_block
     gna_tb_axi_mem u_mem (
         .clk_i    (clk),
@@ -208,7 +221,9 @@ module gna_system_tb;
         .bready_i (bready[block])
     );
 
-    gna_tb_axi_checker u_axi_checker (
+    gna_tb_axi_checker #(
+        .MaxBurstBeats(MaxBurstBeats[block])
+    ) u_axi_checker (
         .clk_i    (clk),
         .rst_ni   (rst_ni),
         .arid_i   (arid[block]),
@@ -246,7 +261,9 @@ module gna_system_tb;
         .bready_i (bready[block])
     );
 
-    gna_tb_apb_host u_apb (
+    gna_tb_apb_host #(
+        .LastCounter(LastCounter[block])
+    ) u_apb (
         .clk_i    (clk),
         .psel_o   (psel[block]),
         .penable_o(penable[block]),
@@ -272,51 +289,48 @@ module gna_system_tb;
         .prdata_i (prdata[block]),
         .pslverr_i(pslverr[block])
     );
+    gna_tb_irq_monitor #(
+        .DescriptorLength(DescriptorLength[block]),
+        .StatusBeatOffset(StatusBeatOffset[block]),
+        .DescriptorAlignWidth(DescriptorAlignWidth[block])
+    ) u_irq (
+        .clk_i          (clk),
+        .rst_ni         (rst_ni),
+        .irq_i          (irq[block]),
+        .psel_i         (psel[block]),
+        .penable_i      (penable[block]),
+        .pwrite_i       (pwrite[block]),
+        .paddr_i        (paddr[block]),
+        .pwdata_i       (pwdata[block]),
+        .pready_i       (pready[block]),
+        .prdata_i       (prdata[block]),
+        .arid_i         (arid[block]),
+        .araddr_i       (araddr[block]),
+        .arlen_i        (arlen[block]),
+        .arvalid_i      (arvalid[block]),
+        .arready_i      (arready[block]),
+        .rid_i          (rid[block]),
+        .rresp_i        (rresp[block]),
+        .rlast_i        (rlast[block]),
+        .rvalid_i       (rvalid[block]),
+        .rready_i       (rready[block]),
+        .awaddr_i       (awaddr[block]),
+        .awlen_i        (awlen[block]),
+        .awvalid_i      (awvalid[block]),
+        .awready_i      (awready[block]),
+        .wdata_i        (wdata[block]),
+        .wlast_i        (wlast[block]),
+        .wvalid_i       (wvalid[block]),
+        .wready_i       (wready[block]),
+        .bresp_i        (bresp[block]),
+        .bvalid_i       (bvalid[block]),
+        .bready_i       (bready[block]),
+        .rises_o        (irq_rises[block]),
+        .done_sets_o    (irq_done_sets[block]),
+        .error_sets_o   (irq_error_sets[block]),
+        .reads_checked_o(irq_reads_checked[block])
+    );
   end
-
-  // Interrupt monitor of the GNN engine, whose descriptors and status records it knows
-  int unsigned irq_rises;
-  int unsigned irq_done_sets;
-  int unsigned irq_error_sets;
-  int unsigned irq_reads_checked;
-
-  gna_tb_irq_monitor u_irq (
-      .clk_i          (clk),
-      .rst_ni         (rst_ni),
-      .irq_i          (irq[GnnBlock]),
-      .psel_i         (psel[GnnBlock]),
-      .penable_i      (penable[GnnBlock]),
-      .pwrite_i       (pwrite[GnnBlock]),
-      .paddr_i        (paddr[GnnBlock]),
-      .pwdata_i       (pwdata[GnnBlock]),
-      .pready_i       (pready[GnnBlock]),
-      .prdata_i       (prdata[GnnBlock]),
-      .arid_i         (arid[GnnBlock]),
-      .araddr_i       (araddr[GnnBlock]),
-      .arlen_i        (arlen[GnnBlock]),
-      .arvalid_i      (arvalid[GnnBlock]),
-      .arready_i      (arready[GnnBlock]),
-      .rid_i          (rid[GnnBlock]),
-      .rresp_i        (rresp[GnnBlock]),
-      .rlast_i        (rlast[GnnBlock]),
-      .rvalid_i       (rvalid[GnnBlock]),
-      .rready_i       (rready[GnnBlock]),
-      .awaddr_i       (awaddr[GnnBlock]),
-      .awlen_i        (awlen[GnnBlock]),
-      .awvalid_i      (awvalid[GnnBlock]),
-      .awready_i      (awready[GnnBlock]),
-      .wdata_i        (wdata[GnnBlock]),
-      .wlast_i        (wlast[GnnBlock]),
-      .wvalid_i       (wvalid[GnnBlock]),
-      .wready_i       (wready[GnnBlock]),
-      .bresp_i        (bresp[GnnBlock]),
-      .bvalid_i       (bvalid[GnnBlock]),
-      .bready_i       (bready[GnnBlock]),
-      .rises_o        (irq_rises),
-      .done_sets_o    (irq_done_sets),
-      .error_sets_o   (irq_error_sets),
-      .reads_checked_o(irq_reads_checked)
-  );
 
   // One memory behind both ports. Each port keeps its own timing and queues, and the
   // subgraph port's array serves both once the script starts.
@@ -762,8 +776,14 @@ module gna_system_tb;
         if (done) break;
       end
       if (!done) tb_error("script ended without 'end'");
-      $display("TB GNN engine interrupt sets predicted %0d DONE and %0d ERROR, %0d reads checked",
-               irq_done_sets, irq_error_sets, irq_reads_checked);
+      for (int block = 0; block < Blocks; block++)
+      $display(
+          "TB %s interrupt sets predicted %0d DONE and %0d ERROR, %0d reads checked",
+          block == SubgraphBlock ? "sg" : "gnn",
+          irq_done_sets[block],
+          irq_error_sets[block],
+          irq_reads_checked[block]
+      );
       tb_finish();
     end
   end
