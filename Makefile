@@ -14,6 +14,7 @@ TB_F := dv/tb/tb.f
 SYSTEM_TB_F := dv/tb_system/system_tb.f
 SUBGRAPH_F := rtl/subgraph/subgraph.f
 SUBGRAPH_CHECK_F := rtl/subgraph/subgraph_checkers.f
+SUBGRAPH_TB_F := dv/tb_subgraph/tb.f
 SUBGRAPH_UNITS := gna_subgraph_cmd gna_subgraph_walk gna_subgraph_fetch gna_subgraph_table \
   gna_subgraph_write
 SUBGRAPH_TOPS := $(SUBGRAPH_UNITS) gna_subgraph_top
@@ -35,7 +36,7 @@ ci: lint elab-gates formal coverage mutants test
 # Testbench builds that slang reads besides the shipped design: the top-level
 # testbench and the unit testbenches as the simulator builds them
 SLANG_BENCHES := gna_tb gna_mem_tb gna_fifo_tb gna_simd_core_tb gna_sampler_tb gna_subgraph_table_tb \
-  gna_subgraph_write_tb gna_subgraph_walk_tb gna_subgraph_fetch_tb gna_subgraph_cmd_tb gna_gl
+  gna_subgraph_write_tb gna_subgraph_walk_tb gna_subgraph_fetch_tb gna_subgraph_cmd_tb gna_subgraph_tb gna_gl
 slang_gna_tb := --top gna_tb -f $(RTL_F) -f $(CHECK_F) -f $(TB_F)
 slang_gna_mem_tb := --top gna_mem_tb -f dv/unit/mem/mem.f
 slang_gna_fifo_tb := --top gna_fifo_tb -f dv/unit/fifo/fifo.f
@@ -45,6 +46,7 @@ slang_gna_subgraph_table_tb := --top gna_subgraph_table_tb -f dv/unit/subgraph_t
 slang_gna_subgraph_write_tb := --top gna_subgraph_write_tb -f dv/unit/subgraph_write/subgraph_write.f
 slang_gna_subgraph_walk_tb := --top gna_subgraph_walk_tb -f dv/unit/subgraph_walk/subgraph_walk.f
 slang_gna_subgraph_fetch_tb := --top gna_subgraph_fetch_tb -f dv/unit/subgraph_fetch/subgraph_fetch.f
+slang_gna_subgraph_tb := --top gna_subgraph_tb -f $(SUBGRAPH_F) -f $(SUBGRAPH_CHECK_F) -f $(SUBGRAPH_TB_F)
 slang_gna_subgraph_cmd_tb := --top gna_subgraph_cmd_tb -f dv/unit/subgraph_cmd/subgraph_cmd.f
 
 # Read the gate-level bench with the RTL top in place of the netlist, which
@@ -100,6 +102,9 @@ elab-gates: elab
 $(BUILD)/tb.f: FORCE | $(BUILD)
 	$(PYTHON) dv/flatten_filelist.py $(RTL_F) $(CHECK_F) $(TB_F) > $@
 
+$(BUILD)/tb_subgraph.f: FORCE | $(BUILD)
+	$(PYTHON) dv/flatten_filelist.py $(SUBGRAPH_F) $(SUBGRAPH_CHECK_F) $(SUBGRAPH_TB_F) > $@
+
 # Both blocks with their checkers, each source once
 $(BUILD)/system_tb.f: FORCE | $(BUILD)
 	$(PYTHON) dv/flatten_filelist.py $(RTL_F) $(CHECK_F) $(SUBGRAPH_F) $(SUBGRAPH_CHECK_F) \
@@ -107,17 +112,17 @@ $(BUILD)/system_tb.f: FORCE | $(BUILD)
 
 FORCE:
 
-# Self-checking tests of the fast set
-test: $(BUILD)/tb.f $(BUILD)/system_tb.f unit
-	SIM_CMD="$(SIM_CMD_PREFIX)" SYSTEM_SIM_CMD="$(SYSTEM_SIM_CMD)" $(PYTHON) dv/run_tests.py --tag $(TAGS) -j $(JOBS) --build $(BUILD)/tests
+# Self-checking tests of the fast set, the subgraph engine's and the system's included
+test: $(BUILD)/tb.f $(BUILD)/tb_subgraph.f $(BUILD)/system_tb.f unit
+	SIM_CMD="$(SIM_CMD_PREFIX)" SUBGRAPH_SIM_CMD="$(SUBGRAPH_SIM_CMD_PREFIX)" SYSTEM_SIM_CMD="$(SYSTEM_SIM_CMD)" $(PYTHON) dv/run_tests.py --tag $(TAGS) -j $(JOBS) --build $(BUILD)/tests
 
 # Every defined case
-test-all: $(BUILD)/tb.f $(BUILD)/system_tb.f
-	SIM_CMD="$(SIM_CMD_PREFIX)" SYSTEM_SIM_CMD="$(SYSTEM_SIM_CMD)" $(PYTHON) dv/run_tests.py --all --exclude-tag dataset_full -j $(JOBS) --build $(BUILD)/tests
+test-all: $(BUILD)/tb.f $(BUILD)/tb_subgraph.f $(BUILD)/system_tb.f
+	SIM_CMD="$(SIM_CMD_PREFIX)" SUBGRAPH_SIM_CMD="$(SUBGRAPH_SIM_CMD_PREFIX)" SYSTEM_SIM_CMD="$(SYSTEM_SIM_CMD)" $(PYTHON) dv/run_tests.py --all --exclude-tag dataset_full -j $(JOBS) --build $(BUILD)/tests
 
 # Cases that measure the performance targets
-perf: $(BUILD)/tb.f
-	SIM_CMD="$(SIM_CMD_PREFIX)" $(PYTHON) dv/run_tests.py --tag perf -j $(JOBS) --build $(BUILD)/tests
+perf: $(BUILD)/tb.f $(BUILD)/tb_subgraph.f
+	SIM_CMD="$(SIM_CMD_PREFIX)" SUBGRAPH_SIM_CMD="$(SUBGRAPH_SIM_CMD_PREFIX)" $(PYTHON) dv/run_tests.py --tag perf -j $(JOBS) --build $(BUILD)/tests
 
 # Whole dataset-shaped graphs in both job orders, too long for the fast set
 datasets: $(BUILD)/tb.f
@@ -293,10 +298,33 @@ $(COV_BIN): $(COV_SOURCES)
 coverage: $(COV_BIN)
 	rm -rf $(COV_DIR)/tests
 	-SIM_CMD="$(abspath $(COV_BIN)) +verilator+rand+reset+2 +verilator+seed+{seed}" \
-	  $(PYTHON) dv/run_tests.py --all --exclude-tag dataset_full --exclude-tag system -j $(JOBS) \
+	  $(PYTHON) dv/run_tests.py --all --exclude-tag dataset_full --exclude-tag subgraph \
+	  --exclude-tag system -j $(JOBS) \
 	  --build $(COV_DIR)/tests
 	$(PYTHON) dv/coverage/cov_report.py --exclude dv/coverage/exclusions.txt \
 	  --binary $(COV_BIN) --out $(COV_DIR)/report $(COV_DIR)/tests
+
+# The subgraph engine's cases in a Verilator build of its testbench, with the
+# same coverage report and target
+COV_SUBGRAPH_BIN := $(COV_DIR)/obj_subgraph/gna_subgraph_tb_cov
+COV_SUBGRAPH_SOURCES := $(wildcard rtl/subgraph/*.f rtl/subgraph/*.sv rtl/if/*.sv rtl/lib/*.sv \
+  $(SUBGRAPH_TB_F) dv/tb_subgraph/*.sv dv/tb/*.sv)
+
+.PHONY: coverage-subgraph
+
+$(COV_SUBGRAPH_BIN): $(COV_SUBGRAPH_SOURCES)
+	mkdir -p $(COV_DIR)
+	$(PYTHON) dv/flatten_filelist.py $(SUBGRAPH_F) $(SUBGRAPH_CHECK_F) $(SUBGRAPH_TB_F) > $(COV_DIR)/tb_subgraph.f
+	verilator --binary --timing --assert --coverage-line --coverage-user --x-initial unique \
+	  -j $(JOBS) -f $(COV_DIR)/tb_subgraph.f --top-module gna_subgraph_tb -Mdir $(COV_DIR)/obj_subgraph \
+	  -o gna_subgraph_tb_cov
+
+coverage-subgraph: $(COV_SUBGRAPH_BIN)
+	rm -rf $(COV_DIR)/subgraph-tests
+	-SUBGRAPH_SIM_CMD="$(abspath $(COV_SUBGRAPH_BIN)) +verilator+rand+reset+2 +verilator+seed+{seed}" \
+	  $(PYTHON) dv/run_tests.py --tag subgraph --exclude-tag perf -j $(JOBS) --build $(COV_DIR)/subgraph-tests
+	$(PYTHON) dv/coverage/cov_report.py --binary $(COV_SUBGRAPH_BIN) --out $(COV_DIR)/subgraph-report \
+	  $(COV_DIR)/subgraph-tests
 
 clean:
 	rm -rf $(BUILD)
