@@ -36,7 +36,8 @@ ci: lint elab-gates formal coverage mutants test
 # Testbench builds that slang reads besides the shipped design: the top-level
 # testbench and the unit testbenches as the simulator builds them
 SLANG_BENCHES := gna_tb gna_mem_tb gna_fifo_tb gna_simd_core_tb gna_sampler_tb gna_subgraph_table_tb \
-  gna_subgraph_write_tb gna_subgraph_walk_tb gna_subgraph_fetch_tb gna_subgraph_cmd_tb gna_subgraph_tb gna_gl
+  gna_subgraph_write_tb gna_subgraph_walk_tb gna_subgraph_fetch_tb gna_subgraph_cmd_tb gna_subgraph_tb \
+  gna_system_tb gna_gl
 slang_gna_tb := --top gna_tb -f $(RTL_F) -f $(CHECK_F) -f $(TB_F)
 slang_gna_mem_tb := --top gna_mem_tb -f dv/unit/mem/mem.f
 slang_gna_fifo_tb := --top gna_fifo_tb -f dv/unit/fifo/fifo.f
@@ -48,6 +49,8 @@ slang_gna_subgraph_walk_tb := --top gna_subgraph_walk_tb -f dv/unit/subgraph_wal
 slang_gna_subgraph_fetch_tb := --top gna_subgraph_fetch_tb -f dv/unit/subgraph_fetch/subgraph_fetch.f
 slang_gna_subgraph_tb := --top gna_subgraph_tb -f $(SUBGRAPH_F) -f $(SUBGRAPH_CHECK_F) -f $(SUBGRAPH_TB_F)
 slang_gna_subgraph_cmd_tb := --top gna_subgraph_cmd_tb -f dv/unit/subgraph_cmd/subgraph_cmd.f
+slang_gna_system_tb := --top gna_system_tb -f $(RTL_F) -f $(CHECK_F) -f $(SUBGRAPH_F) \
+  -f $(SUBGRAPH_CHECK_F) -f $(SYSTEM_TB_F)
 
 # Read the gate-level bench with the RTL top in place of the netlist, which
 # only synthesis makes and which needs the platform's cell models that slang
