@@ -88,7 +88,7 @@ class SystemCaseBuilder:
     def build_graph(self):
         spec = self.case["graph"]
         if spec["kind"] == "chung_lu":
-            graph = chung_lu(spec.get("seed", 1), spec["vertices"], spec["edges"],
+            graph = chung_lu(self.case.get("seed", 1), spec["vertices"], spec["edges"],
                              spec.get("scale", 1024.0), spec.get("exponent", 0.42475))
             row_ptr, col, weights = graph.row_ptr, graph.col, graph.weights
         else:
