@@ -11,6 +11,7 @@ include tools/tools.mk
 RTL_F := rtl/gna.f
 CHECK_F := rtl/gna_checkers.f
 TB_F := dv/tb/tb.f
+SYSTEM_TB_F := dv/tb_system/system_tb.f
 SUBGRAPH_F := rtl/subgraph/subgraph.f
 SUBGRAPH_CHECK_F := rtl/subgraph/subgraph_checkers.f
 SUBGRAPH_TB_F := dv/tb_subgraph/tb.f
@@ -35,7 +36,8 @@ ci: lint elab-gates formal coverage coverage-subgraph mutants test
 # Testbench builds that slang reads besides the shipped design: the top-level
 # testbench and the unit testbenches as the simulator builds them
 SLANG_BENCHES := gna_tb gna_mem_tb gna_fifo_tb gna_simd_core_tb gna_sampler_tb gna_subgraph_table_tb \
-  gna_subgraph_write_tb gna_subgraph_walk_tb gna_subgraph_fetch_tb gna_subgraph_cmd_tb gna_subgraph_tb gna_gl
+  gna_subgraph_write_tb gna_subgraph_walk_tb gna_subgraph_fetch_tb gna_subgraph_cmd_tb gna_subgraph_tb \
+  gna_system_tb gna_gl
 slang_gna_tb := --top gna_tb -f $(RTL_F) -f $(CHECK_F) -f $(TB_F)
 slang_gna_mem_tb := --top gna_mem_tb -f dv/unit/mem/mem.f
 slang_gna_fifo_tb := --top gna_fifo_tb -f dv/unit/fifo/fifo.f
@@ -47,6 +49,8 @@ slang_gna_subgraph_walk_tb := --top gna_subgraph_walk_tb -f dv/unit/subgraph_wal
 slang_gna_subgraph_fetch_tb := --top gna_subgraph_fetch_tb -f dv/unit/subgraph_fetch/subgraph_fetch.f
 slang_gna_subgraph_tb := --top gna_subgraph_tb -f $(SUBGRAPH_F) -f $(SUBGRAPH_CHECK_F) -f $(SUBGRAPH_TB_F)
 slang_gna_subgraph_cmd_tb := --top gna_subgraph_cmd_tb -f dv/unit/subgraph_cmd/subgraph_cmd.f
+slang_gna_system_tb := --top gna_system_tb -f $(RTL_F) -f $(CHECK_F) -f $(SUBGRAPH_F) \
+  -f $(SUBGRAPH_CHECK_F) -f $(SYSTEM_TB_F)
 
 # Read the gate-level bench with the RTL top in place of the netlist, which
 # only synthesis makes and which needs the platform's cell models that slang
@@ -104,15 +108,20 @@ $(BUILD)/tb.f: FORCE | $(BUILD)
 $(BUILD)/tb_subgraph.f: FORCE | $(BUILD)
 	$(PYTHON) dv/flatten_filelist.py $(SUBGRAPH_F) $(SUBGRAPH_CHECK_F) $(SUBGRAPH_TB_F) > $@
 
+# Both blocks with their checkers, each source once
+$(BUILD)/system_tb.f: FORCE | $(BUILD)
+	$(PYTHON) dv/flatten_filelist.py $(RTL_F) $(CHECK_F) $(SUBGRAPH_F) $(SUBGRAPH_CHECK_F) \
+	  $(SYSTEM_TB_F) | awk '!seen[$$0]++' > $@
+
 FORCE:
 
-# Self-checking tests of the fast set, the subgraph engine's included
-test: $(BUILD)/tb.f $(BUILD)/tb_subgraph.f unit
-	SIM_CMD="$(SIM_CMD_PREFIX)" SUBGRAPH_SIM_CMD="$(SUBGRAPH_SIM_CMD_PREFIX)" $(PYTHON) dv/run_tests.py --tag $(TAGS) -j $(JOBS) --build $(BUILD)/tests
+# Self-checking tests of the fast set, the subgraph engine's and the system's included
+test: $(BUILD)/tb.f $(BUILD)/tb_subgraph.f $(BUILD)/system_tb.f unit
+	SIM_CMD="$(SIM_CMD_PREFIX)" SUBGRAPH_SIM_CMD="$(SUBGRAPH_SIM_CMD_PREFIX)" SYSTEM_SIM_CMD="$(SYSTEM_SIM_CMD)" $(PYTHON) dv/run_tests.py --tag $(TAGS) -j $(JOBS) --build $(BUILD)/tests
 
 # Every defined case
-test-all: $(BUILD)/tb.f $(BUILD)/tb_subgraph.f
-	SIM_CMD="$(SIM_CMD_PREFIX)" SUBGRAPH_SIM_CMD="$(SUBGRAPH_SIM_CMD_PREFIX)" $(PYTHON) dv/run_tests.py --all --exclude-tag dataset_full -j $(JOBS) --build $(BUILD)/tests
+test-all: $(BUILD)/tb.f $(BUILD)/tb_subgraph.f $(BUILD)/system_tb.f
+	SIM_CMD="$(SIM_CMD_PREFIX)" SUBGRAPH_SIM_CMD="$(SUBGRAPH_SIM_CMD_PREFIX)" SYSTEM_SIM_CMD="$(SYSTEM_SIM_CMD)" $(PYTHON) dv/run_tests.py --all --exclude-tag dataset_full -j $(JOBS) --build $(BUILD)/tests
 
 # Cases that measure the performance targets
 perf: $(BUILD)/tb.f $(BUILD)/tb_subgraph.f
@@ -292,7 +301,8 @@ $(COV_BIN): $(COV_SOURCES)
 coverage: $(COV_BIN)
 	rm -rf $(COV_DIR)/tests
 	-SIM_CMD="$(abspath $(COV_BIN)) +verilator+rand+reset+2 +verilator+seed+{seed}" \
-	  $(PYTHON) dv/run_tests.py --all --exclude-tag dataset_full --exclude-tag subgraph -j $(JOBS) \
+	  $(PYTHON) dv/run_tests.py --all --exclude-tag dataset_full --exclude-tag subgraph \
+	  --exclude-tag system -j $(JOBS) \
 	  --build $(COV_DIR)/tests
 	$(PYTHON) dv/coverage/cov_report.py --exclude dv/coverage/exclusions.txt \
 	  --binary $(COV_BIN) --out $(COV_DIR)/report $(COV_DIR)/tests

@@ -325,21 +325,27 @@ def run_case(name, case, args):
     if case.get("suite") == "subgraph":
         return run_subgraph_case(name, case, args)
     import build_case
+    import system_case
 
+    # A system case runs the GNN engine's batch checks on its layers
+    builder, sim_variable = build_case.CaseBuilder, "SIM_CMD"
+    if case.get("suite") == "system":
+        builder, sim_variable = system_case.SystemCaseBuilder, "SYSTEM_SIM_CMD"
     outdir = os.path.join(args.build, name)
     result = {"name": name, "notes": [], "status": "FAIL", "reason": ""}
     started = time.time()
     try:
-        manifest = build_case.CaseBuilder(case, outdir).build()
+        manifest = builder(case, outdir).build()
     except Exception as error:  # generation failures are reported, never skipped
         result["reason"] = "generation failed: %s: %s" % (type(error).__name__, error)
         return result
     result["notes"].append("generated %d batches, %d initial beats (%.1f s)" % (
         len(manifest["batches"]), manifest["init_beats"], time.time() - started))
+    result["notes"] += manifest.get("notes", [])
     if args.gen_only:
         result["status"] = "GENERATED"
         return result
-    text, problems, passed = simulate(name, case, args, outdir, manifest, "SIM_CMD", result)
+    text, problems, passed = simulate(name, case, args, outdir, manifest, sim_variable, result)
     if text is None:
         return result
     perf, counts = parse_log(text)[3:]
