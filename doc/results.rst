@@ -88,32 +88,31 @@ without the buffers that layout adds to nets of high fan-out.
    :delim: |
 
    Top | Cells | Registers | Cell area (um2) | Macros | Macro area (um2) | Estimate slack (ps) | Worst slack, unrepaired (ps) | Failing endpoints, unrepaired
-   gna_cmd | 12,555 | 3,231 | 1,758 | 0 | 0 | 0 | +34 | 0
-   gna_mem | 26,810 | 6,789 | 3,710 | 28 | 2,601 | +14 | +33 | 0
-   gna_edge | 54,949 | 14,499 | 8,126 | 68 | 9,460 | +113 | -86 | 86
+   gna_cmd | 12,534 | 3,230 | 1,756 | 0 | 0 | 0 | +6 | 0
+   gna_mem | 26,216 | 6,805 | 3,674 | 28 | 2,601 | +3 | -66 | 1
+   gna_edge | 60,703 | 15,728 | 9,020 | 68 | 9,460 | +78 | -106 | 30
    gna_sched | 18,626 | 4,556 | 2,609 | 16 | 2,090 | +28 | +127 | 0
    gna_gather | 88,344 | 20,756 | 12,735 | 112 | 100,822 | +15 | -1,429 | 51
    gna_simd | 617,342 | 99,907 | 87,548 | 440 | 40,963 | +16 | -1,844 | 9,636
    gna_abc | 20,704 | 4,785 | 3,160 | 32 | 88,060 | +68 | -143 | 240
    gna_comb | 680,742 | 138,214 | 99,885 | 155 | 62,316 | +29 | -84 | 84
-   gna_top | 1,516,836 | 292,178 | 219,010 | 851 | 306,312 | +74 | -1,410 | 10,257
+   gna_top | 1,523,847 | 293,412 | 220,109 | 851 | 306,312 | +87 | -1,734 | 9,735
 
 Every unit and the whole top meet the 2,222 ps clock in the estimate. A group
 of failing endpoints misses on logic alone when its worst slack is below the
 delay of its nets over the slew limit (``setup_groups.txt``), and no unit
-synthesized alone has such a group. The whole top has four: the merge unit's
-RAM read into its add (60.7 ps) and into its RAM's write data (51.6 ps), the
-memory interface's ID pool into its arbiter (57.6 ps), and the bias RAM's read
-into the finalization's output (253.6 ps against 233.8 ps of slow nets). They
-change from run to run of the whole top with small changes elsewhere (the run
-before the last two changes of the scheduler and the edge unit had two, the
-merge read at 41.0 ps and a scale multiply at 4.7 ps). The layouts of
-gna_simd_merge, gna_mem, gna_simd_bias and gna_simd_final meet setup at the
-slow corner by 123.7, 247.7, 780.9 and 79.4 ps, and the groups are listed under
-the README's known issues. Each finalization lane
-keeps its own copy of the mean reciprocal, so the mean multiply, which missed
-by 145 ps on logic alone in release 1.0, now misses only within the delay of
-its nets over the slew limit.
+synthesized alone has such a group. The whole top, synthesized again with the
+shared sampler, the memory interface's reader list and the command unit's
+shared modules, has one: the finalization's scale register into a lane's
+requantization product (12.2 ps, no slow nets). Such groups change from run to
+run of the whole top with small changes elsewhere (the release 1.1 run had
+four, of up to 60.7 ps). The layout of gna_simd_final meets setup at the slow
+corner by 79.4 ps. Each finalization lane keeps its own copy of the mean
+reciprocal, so the mean multiply, which missed by 145 ps on logic alone in
+release 1.0, now misses only within the delay of its nets over the slew limit.
+The memory interface's one failing endpoint alone is its reset port into the
+write-back buffer, behind 550 ps of slow nets, and its layout meets setup by
+323.2 ps.
 
 Every unit but the memory interface takes the pass start, stop and pass
 configuration through registered copies near its loads, two cycles after the
@@ -160,11 +159,11 @@ design. The insertion delay is the least at BC.
    :delim: |
 
    Layout | Cells, synthesis | Cells, layout | Macros | Die (um2) | Setup WC | Setup BC | Hold BC | Hold WC | Insertion | Latency | DRC | Unrouted
-   gna_cmd | 12,555 | 22,276 | 0 | 4,007 | 132.7 | 385.1 | 8.4 | 32.7 | 75.0 | 74 | 0 | 0
-   gna_mem | 26,810 | 62,010 | 28 | 24,004 | 247.7 | 433.3 | 7.0 | 49.8 | 108.0 | 96 | 0 | 0
+   gna_cmd | 12,534 | 22,021 | 0 | 4,003 | 63.2 | 361.9 | 6.1 | 27.1 | 72.0 | 63 | 0 | 0
+   gna_mem | 26,216 | 60,764 | 28 | 23,878 | 323.2 | 488.3 | 8.3 | 34.8 | 98.8 | 96 | 0 | 0
    gna_abc | 20,704 | 76,089 | 32 | 157,384 | 235.6 | 442.7 | 6.7 | 61.9 | 199.4 | 196 | 0 | 0
    gna_sched | 18,626 | 36,015 | 16 | 11,874 | 596.9 | 1,047.4 | 21.0 | 38.8 | 89.9 | 71 | 0 | 0
-   gna_edge | 54,949 | 116,187 | 68 | 43,082 | 221.9 | 881.4 | 15.9 | 55.8 | 138.9 | 120 | 0 | 0
+   gna_edge | 60,703 | 126,183 | 68 | 45,107 | 213.3 | 948.4 | 15.6 | 59.0 | 139.5 | 120 | 0 | 0
    gna_gather | 88,344 | 194,445 | 112 | 168,991 | 83.4 | 386.4 | 6.6 | 78.5 | 262.1 | 226 | 0 | 0
    gna_simd_core | 70,006 | 125,899 | 90 | 44,189 | 487.8 | 903.7 | 7.0 | 42.5 | 153.1 | 141 | 0 | 0
    gna_simd_merge | 46,161 | 98,101 | 32 | 32,340 | 123.7 | 372.6 | 6.5 | 43.5 | 142.6 | 120 | 0 | 0
@@ -185,7 +184,11 @@ design. The insertion delay is the least at BC.
    gna_comb_fetch | 491 | 794 | 0 | 475 | 278.0 | 455.6 | 10.2 | 19.5 | 34.6 | 31 | 0 | 0
    gna_comb_pe | 425 | 738 | 0 | 443 | 306.8 | 518.8 | 9.1 | 26.8 | 33.2 | 32 | 0 | 0
 
-These 24 layouts, every unit and module of ``PNR_UNITS``, pass. gna_simd_final
+These 24 layouts, every unit and module of ``PNR_UNITS``, pass. gna_cmd (its
+ring, interrupt, status write, register access and error capture now in modules
+shared with the subgraph engine), gna_mem (its readers now a parameter) and
+gna_edge (with the shared sampler) were laid out again for this release, each
+at the first attempt, gna_cmd at a latency of 63 ps from its clock-tree stage. gna_simd_final
 holds the finalization's reciprocal table, arbiter and 64 requantization lanes,
 and gna_comb_array the 1,024 processing elements. The array's latency comes
 from its previous layout (209.9 ps), whose tree was shorter than that of this
@@ -263,13 +266,11 @@ Equivalence and gate level
 ``make eqcheck`` proves each laid-out unit's synthesized and routed netlists
 equal to its RTL, with the RAM macros compared at their pins and registers
 matched freely (``tools/README.rst`` says what a proof claims). Both netlists
-of each of the 24 layouts above are proven equivalent, 48 proofs. The 11
-layouts of this release (gna_sched, gna_edge, gna_gather, gna_simd_final,
-gna_simd_requant, gna_comb_hold, gna_comb_param, gna_comb_out, gna_comb_wbuf,
-gna_comb_lane and gna_comb_bypass) were proven on their final netlists, the
-longest in 107 s (the routed gna_gather). The other 13 were proven in release
-1.0, and their RTL has not changed since, the longest in 189 s (the routed
-gna_comb_array).
+of each of the 24 layouts above are proven equivalent, 48 proofs. gna_cmd,
+gna_mem and gna_edge were proven again on their new netlists (4 to 5, 20 and 31
+to 39 s). The 11 layouts of release 1.1 were proven on their final netlists,
+the longest in 107 s (the routed gna_gather), and the other 10 in release 1.0,
+their RTL unchanged since, the longest in 189 s (the routed gna_comb_array).
 
 ``make eqcheck-glue`` proves the top modules of gna_simd, gna_comb and gna_top
 equal to their RTL with their modules as black boxes compared at their pins,
@@ -278,17 +279,17 @@ the wiring between modules are proven. Each module is proven on its own by
 ``make eqcheck``. The glue is proven as synthesized, since it is not laid out.
 All three proofs are equivalent, in about two seconds each, and a clock-gate
 enable swapped or a control copy inverted in a copy of each glue netlist was
-found not equivalent. On the design of this release the three proofs took 2,
-1 and 1 s. The whole gna_simd in one proof, which ran out of time before, was
+found not equivalent. On the design of this release, with gna_top's new
+wiring of the memory interface, the three proofs took 2, 2 and 1 s. The whole gna_simd in one proof, which ran out of time before, was
 not run again.
 
 ``make gl`` runs ``dims_16`` on the synthesized netlist of the whole top
 (``make synth SYNTH_TOPS=gna_top``) from X, with the platform's cell models
 and behavioural models of the macros. It passes with the same memory image,
 counters and cycle counts as the RTL, and every control output (each VALID and
-READY, pready_o, pslverr_o and irq_o) is known in all 2,731 cycles after
-reset. It runs without timing and on one case, and took 399 s on the netlist
-of this release.
+READY, pready_o, pslverr_o and irq_o) is known in every cycle after reset,
+2,725 cycles on the netlist of this release. It runs without timing and on one
+case, and took 331 s.
 
 Verification
 ------------
