@@ -89,11 +89,10 @@ sampled degree is K:
 
 hash is the ARX hash of the section Sampling of the Andalusite-GNN interface
 specification, with the same constants. Each stratum holds at least one edge
-because deg > K. The quotients are exact for every K from 1 to 32. For K a
-power of two they equal the GNN engine's stratum bounds, so the positions are
-exactly those that the GNN engine samples for vertex v with SAMPLE_LIMIT = K
-and SEED = SAMPLE_SEED(h). The GNN engine's rule is this rule restricted to the
-values of SAMPLE_LIMIT that it accepts.
+because deg > K. The quotients are exact for every K from 1 to 32. The GNN
+engine samples by the same rule, with the same sampler, for every SAMPLE_LIMIT
+from 1 to 32, so the positions are exactly those that the GNN engine samples
+for vertex v with SAMPLE_LIMIT = K and SEED = SAMPLE_SEED(h).
 
 Sampled edge position e gives the neighbour u = COL[e] and, with
 EDGE_WEIGHT_EN, the weight byte at position e. A neighbour not below
@@ -699,7 +698,8 @@ including, the first cycle in which its status record's write address is
 presented. After an error the counts hold the values reached when the batch
 stopped. They depend on timing and serve diagnosis only, and every output
 array is undefined up to its capacity, which a nonzero error code tells you.
-An invalid descriptor (error 7) reads nothing, so its counts are zero.
+An invalid descriptor (error 7) reads nothing, so its vertex and edge counts
+are zero, and its cycles count the descriptor's fetch and check.
 
 Memory formats
 --------------
@@ -894,12 +894,13 @@ positions, issues the reads above and assembles one record per frontier vertex
 from returns in any order. It holds one of 32 record slots per vertex from its
 first read until the record retires, and records retire to the table strictly
 in hop and frontier order, with their entries in stratum order. Before it
-issues a read, the fetch reserves room for every beat of the read in a return
+issues a read, the fetch reserves a block of four beats for it in a return
 buffer of 192 beats, sized for the reset fetch quota of 48 reads of up to 4
-beats, so a return never waits. A line of column indices can carry up to 16
-sampled indices, and the fetch extracts one index and one weight per cycle,
-which matches the table. A fetch quota above 48 therefore helps only when reads
-are shorter than 4 beats.
+beats, so a return never waits. Every read takes a whole block, whatever its
+length, so at most 48 fetch reads are outstanding and a fetch quota above 48
+gains nothing. A line of column indices can carry up to 16 sampled indices,
+and the fetch extracts one index and one weight per cycle, which matches the
+table.
 
 Writes
 ~~~~~~
@@ -1143,16 +1144,31 @@ in the GNN engine, and no array over 4,096 bits stays in flip-flops.
      - Flip-flops, cleared at every batch start and searched in every lookup
    * - Fetch
      - Record slots, 32 records of 32 indices and 32 weights
-     - about 41,000
+     - 40,960
+     - RAM
+   * - Fetch
+     - Edge positions of the record slots' entries, 32 bits each
+     - 32,768
+     - RAM
+   * - Fetch
+     - Beat and offset of each entry in its returned block, for the index and
+       the weight streams
+     - 14,336
      - RAM
    * - Fetch
      - Return buffer, 192 beats
      - 98,304
      - RAM
    * - Walk
-     - Row-pointer buffer, 64 pairs with their global IDs
-     - about 5,700
+     - Row-pointer buffer, 64 entries of the global ID and the two row
+       pointers, each row pointer in a 64-bit half written on its own because
+       a two-beat read returns the two in different beats
+     - 8,192
      - RAM
+   * - Walk
+     - Seed list lines, 8 beats
+     - 4,096
+     - Flip-flops, through the RAM wrapper
    * - Write
      - Beat buffers of the five arrays in use at once (seed map, vertex list,
        row pointers, column indices, edge weights), four beats each
