@@ -110,8 +110,13 @@ block reset is not checked because the reset clears the counters.
 Unit testbenches
 ----------------
 
-``make unit`` runs four unit testbenches. ``dv/unit/mem/`` drives the memory
-interface at its client and AXI ports. ``dv/unit/fifo/`` drives random pushes,
+``make unit`` runs nine unit testbenches. ``dv/unit/mem/`` drives the memory
+interface at its client and AXI ports, with four readers (the GNN engine's
+shape) and three (the subgraph engine's) side by side. Beside data, order,
+splits, quotas, shares, stop and reset, it checks that every read error report
+carries the tag of the failing read, that the read IDs reported in use match
+the AXI ports in every cycle, and that the read address and beat events match
+the transfers of each reader. ``dv/unit/fifo/`` drives random pushes,
 pops and flushes into four sizes of ``gna_fifo``, both arrangements included,
 and compares its outputs with a reference queue every cycle. A last phase sweeps
 each FIFO's fill level from empty to full and back, pushing, popping and doing
@@ -125,6 +130,29 @@ row shape and operator, drain back-pressure, flushes and long random runs. It
 checks the drained data and fields, block order, free reports, the lane count
 and idle, and it fails if one of its listed corner cases is never reached. Each
 of three seeds runs from reset and from a random start state of the core.
+
+``dv/unit/sampler/`` drives the sampler shared by gna_edge and the subgraph
+fetch with every limit from 1 to 32, degrees around each limit (0, 1, K - 1, K,
+K + 1, 2K - 1, 2K, 2K + 1, 3K + 1) and up to 2\ :sup:`32` - 1, random vertices
+and clears under random back-pressure, and compares every count and position
+with a reference that uses plain quotients.
+
+``dv/unit/subgraph_walk/`` drives the walk with a model of the table's vertex
+list port, whose local ID count grows over time, hop completions as the command
+unit gives them, and a memory model with random latency and out-of-order,
+interleaved returns. It checks every frontier item against the expected list,
+the exact set of reads and vertex-list reads, the bound of 64 row-pointer reads
+outstanding or waiting, stops, read errors, a stopped clock and idle against
+the beats outstanding, in 37 tests.
+
+``dv/unit/subgraph_fetch/`` drives the fetch with frontier items of every hop
+(degrees 0, 1, F, F + 1 and far above F, decreasing row pointers, fanouts 1, 3,
+10, 25, 32 and powers of two) against a memory model of column indices and
+weights with random latency and out-of-order returns, and checks every key
+item against a reference of the sampling rule, the lines read per hop against
+one read per distinct line of each vertex, the edge-capacity and range marks,
+stops and read errors, in 29 tests. It reports the reads in flight at a latency
+of 100 to 250 cycles and fails below 20 records in flight.
 
 ``dv/unit/subgraph_table/`` drives the subgraph engine's table at its ports and
 checks it against its own model, which makes the lookups one at a time in
@@ -368,9 +396,9 @@ concurrent assertion in the unit's bound checker:
   of 32 and at 8), with three cover tasks;
 * the subgraph engine's table with two sub-tables of 4 buckets of 2 entries, a
   stash of 2 and 4-bit keys: no key holds two local IDs in a batch, a key's
-  first result takes a new ID, and the IDs are dense (bounded model check to a
-  depth of 20 steps, not a complete proof, since an unbounded run did not
-  finish).
+  first result takes a new ID, and the IDs are dense, with inserts still in
+  the pipeline and the stash included (k-induction at depth 8, complete), with
+  a cover task. The harness assumes keys only while a batch is open.
 
 The feed proof runs at the shipped Dim of 32 because an early read needs two
 rows of one bank to take a block in the same cycle. With rows on the
@@ -540,10 +568,77 @@ any control output of the top (every AXI valid and ready, ``pready_o``,
 ``pslverr_o`` and ``irq_o``) is unknown in a cycle after reset. See
 ``dv/gl/README.rst``. The run is outside ``make ci``.
 
+Subgraph engine
+---------------
+
+The subgraph engine is verified the same way, from its own specification.
+``dv/tb_subgraph/`` holds its testbench, which reuses the AXI memory model,
+the APB host, both protocol checkers and the interrupt monitor of ``dv/tb/``,
+set for its register map, bursts and descriptors. ``dv/model/
+gna_subgraph_model.py`` predicts the memory image, the status records, the
+error registers and every counter that follows from a batch, reusing the GNN
+model's sampler, and checks itself against a plain rendering of the rules in
+every test run. ``dv/gen/build_subgraph_case.py`` writes the cases from the
+list in ``dv/tests/cases/subgraph/``. The bench compares the whole memory
+image, bytes past each array's end and capacity included, checks that no byte
+outside the output arrays is written and no beat twice, counts LOOKUPS, read
+bytes and WR_BYTES at the ports against the counters, and reports the
+limit-use figure and both of its parts. Every case starts from a random state
+of the block, so the table's sweep starts from random RAM contents. See
+``dv/tb_subgraph/README.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - Cases
+   * - Hops, seeds and sampling
+     - ``sg_hops_one``, ``sg_hops_two``, ``sg_hops_three``,
+       ``sg_duplicate_seeds``, ``sg_fanouts`` (fanouts 1, 3, 10, 25 and 32,
+       degrees 0, at, one above and far above the fanout),
+       ``sg_self_loops_repeats``, ``sg_outputs_as_inputs``, ``sg_random_1``
+       to ``sg_random_4``
+   * - Read errors in mid-hop (SLVERR and DECERR)
+     - ``sg_err_seed_list``, ``sg_err_row_ptr``, ``sg_err_col_idx``,
+       ``sg_err_weight``, ``sg_err_descriptor_fetch``
+   * - Write errors
+     - ``sg_err_write_col_idx``, ``sg_err_write_vertex_list``,
+       ``sg_err_write_status``
+   * - Data errors and capacities
+     - ``sg_err_bad_seed``, ``sg_err_bad_index``, ``sg_err_row_ptr_order``,
+       ``sg_invalid_fields`` (every rule), ``sg_capacity_vertex`` (reached
+       exactly and exceeded by one), ``sg_capacity_edge``, ``sg_stash`` (a full
+       stash from keys that the hashes send to full buckets)
+   * - Abort, reset, epochs
+     - ``sg_abort``, ``sg_reset_traffic``, ``sg_back_to_back_shared``,
+       ``sg_epochs`` (an epoch wrap after a reset, from random RAM contents)
+   * - Performance targets
+     - ``sg_perf_limit_use``, ``sg_perf_table_bound``, ``sg_perf_latency``
+
+``dv/tb_system/`` instantiates gna_subgraph_top and gna_top on one memory. A
+case runs a subgraph batch, gathers the layer-1 rows and bitmaps by the vertex
+list in the testbench, runs the layers on gna_top as the subgraph
+specification prescribes, and compares the seeds' output rows bit for bit with
+the GNN model's full-graph result, with the same job order on both sides. Its
+seven cases ``sys_*`` cover one to three hops, sum, mean and max, both job
+orders, edge weights on and off, and fanouts 25 and 10 among others.
+``dv/gen/chung_lu.py`` draws the Chung-Lu graph of the performance targets from
+a seed.
+
+``make coverage-subgraph`` runs the subgraph cases but the performance cases
+in a Verilator build with line and branch coverage and fails below 90%. The
+system testbench has no coverage build.
+
 Mutants
 -------
 
-``dv/mutants/`` holds 30 deliberate test bugs, one-line faults applied to
-copies of the RTL and run against the case that catches each one (``make
-mutants``). 27 are killed by a case, one is proven equivalent by eqy, and two
-are waived as equivalent with a written reason. See its README.
+``dv/mutants/`` holds 41 deliberate test bugs, one-line faults applied to
+copies of the RTL and run against the case or unit testbench that catches each
+one (``make mutants``). 38 are killed, one is proven equivalent by eqy, and two
+are waived as equivalent with a written reason. Eleven are on the subgraph
+engine's units: insert forwarding, the epoch compare, the stash's full mark and
+the vertex capacity of the table, the last beat's strobes, the edge capacity,
+the hop of a failed write and the drop of a data error in the write unit, a
+line end in the walk, the edge-capacity compare in the fetch and the client of
+a range error in the command unit. See its README.

@@ -9,19 +9,15 @@ drives it through APB4 registers and a descriptor ring in memory, and all memory
 traffic goes through one 512-bit AXI4 manager with 40-bit addresses. The block
 runs on one clock, 450 MHz in ASAP7.
 
-This is release 1.1 of the block. Every feature of the specification is in and
+This is release 1.2 of the block. Every feature of the specification is in and
 tested, no data corruption or hang is known, and every unit and module is laid
-out at both corners. The measured figures, layouts and proofs are summarized
-below and given in full in [doc/results.rst](doc/results.rst).
+out at both corners. The sampler now takes every limit from 1 to 32. The
+measured figures, layouts and proofs are summarized below and given in full in
+[doc/results.rst](doc/results.rst).
 
-The repository also holds the first parts of a companion block for mini-batch
-serving, the subgraph engine gna_subgraph_top, which samples the multi-hop
-neighbourhood of a batch of seed vertices and writes it as one small graph per
-hop. Its specification ([doc/subgraph.rst](doc/subgraph.rst)), register
-header and reference model are in, with three of its units: the
-global-to-local table (with its own testbench and a bounded proof), the write
-unit and the command unit (each with its own testbench). Its other units and
-its top are not built yet (see the known issues).
+The repository also holds the first companion block for mini-batch serving,
+the subgraph engine gna_subgraph_top (see [Subgraph engine](#subgraph-engine)
+below).
 
 ```
  APB ──► gna_cmd ──(pass configuration, start, stop)──► every unit
@@ -44,9 +40,9 @@ its top are not built yet (see the known issues).
 - Job descriptors in a ring; aggregate-first or combine-first jobs, chosen per
   job; status record and interrupt per job; first-error capture with the ring
   halted until the error is cleared.
-- Sampling of up to 32 neighbours per vertex by a counter-based hash, so runs
-  repeat; optional INT8 edge weights; sum, mean or max with an optional
-  (1 + epsilon) self term.
+- Sampling of up to 32 neighbours per vertex, any limit from 1 to 32, by a
+  counter-based hash, so runs repeat; optional INT8 edge weights; sum, mean or
+  max with an optional (1 + epsilon) self term.
 - Requantization with round half to even and saturation, per job for
   aggregation and per output channel for combination, with INT32 bias and
   optional ReLU.
@@ -69,22 +65,84 @@ its top are not built yet (see the known issues).
   macros that hold only lanes past a row's end stay disabled.
 - Performance counters for every target below.
 
+## Subgraph engine
+
+gna_subgraph_top samples the multi-hop neighbourhood of a batch of seed
+vertices in a graph stored in the GNN engine's format. It numbers every vertex
+it reaches densely in the order of first arrival and writes one CSR per hop in
+these local IDs, with the seed map and the list of global IDs, so that you run
+the model's layers on gna_top as ordinary jobs over the small graph. It has
+gna_top's conventions: APB4 registers, a descriptor ring, one 512-bit AXI4
+manager and one clock at 450 MHz. Its specification is
+[doc/subgraph.rst](doc/subgraph.rst) and its register header
+[sw/gna_subgraph_regs.h](sw/gna_subgraph_regs.h).
+
+```
+ APB ──► gna_subgraph_cmd ──(batch configuration, start, stop, hops done)──► every unit
+            │ descriptor fetch, status write          ▲ results (hop sequencing, counts, errors)
+            ▼                                         │
+ AXI ◄──► gna_mem ◄── walk, fetch and write clients   │
+            ▲   ▲                                     │
+  walk ─────┘   └── fetch ──(keys in table order)──► table ──(local IDs)──► write ──► gna_mem
+   │ seed list, row pointers  ▲ frontier items         │ vertex list reads
+   └──────────────────────────┘◄───────────────────────┘
+```
+
+- Batches of 1 to 4,096 seeds, 1 to 3 hops, a fanout of 1 to 32 per hop, up to
+  16,384 local IDs, with vertex and edge capacities that are never written
+  past.
+- The walk reads the seed list, then the row pointers of each hop's frontier
+  from the on-chip vertex list, running ahead of the table across hops, with
+  64 row-pointer reads in flight and returns put back in order.
+- The fetch samples with the sampler shared with gna_edge, reads every
+  distinct index and weight line of a vertex once, in bursts, into a 192-beat
+  return buffer reserved before each read, and keeps 32 records in flight,
+  retired in table order.
+- A two-choice hash table of two 1,024-bucket sub-tables and a 16-entry stash
+  looks up one key every cycle with every insert in flight forwarded. Each
+  entry carries its batch's epoch, so the table starts empty at every batch
+  with a sweep only after reset and every 15 batches.
+- The write unit packs the seed map, the vertex list and each hop's arrays
+  into full beats and bursts, with strobes on each array's last beat.
+- Errors stop a batch as they stop a gna_top job, with the first error kept
+  with its code, client, hop and address. Counters give the limit-use figure,
+  lookups, bytes per client and local IDs and edges per hop.
+- gna_mem serves both blocks with a parameter list of readers, and
+  gna_subgraph_cmd shares gna_cmd's ring, interrupt, status write, register
+  access and error capture.
+
+| Figure | Target | Measured | Make target and case |
+| --- | --- | --- | --- |
+| Limit use, 128 seeds, fanouts 16 and 8, Chung-Lu graph of 65,536 vertices | at least 85% | 89.6% (read IDs in use 73.4%, lookups 69.6% of span cycles), 14,532 lookups, no error | `make perf`, `sg_perf_limit_use` |
+| Table rate | one lookup per cycle | one per cycle in every cycle outside a sweep, hold or stop | `make unit`, `gna_subgraph_table_tb` |
+| Lookups per cycle, degrees near the fanout | reported | 0.886 | `make perf`, `sg_perf_table_bound` |
+| Batch latency, 64 seeds on the same graph | reported | 11,761 cycles | `make perf`, `sg_perf_latency` |
+| Mini-batch layers against the full graph | bit-exact | equal in all 7 system cases (1 to 3 hops, sum, mean and max, both job orders, fanouts 25 and 10) | `make test-all`, `sys_*` |
+
+Each unit synthesizes alone at 450 MHz in the estimate (walk +52, fetch +31,
+command unit +5, table +374, write unit +41 ps), and so does the whole
+gna_subgraph_top (+15 ps, no group failing on logic alone). The five units
+are laid out at both corners with no violation and proven equal to the RTL
+(`make pnr` and `make eqcheck` with `PNR_UNITS` and `EQ_UNITS` set to the
+subgraph units). `make coverage-subgraph` measures 99.0% of the block's lines
+and 98.9% of its branches over its cases.
+
 ## Repository
 
 | Folder | Contents |
 | --- | --- |
 | `rtl/` | Design, one folder per unit, file lists `gna.f` (design) and `gna_checkers.f` (bound assertions) |
-| `dv/` | Testbench (`tb/`), reference model (`model/`), generators (`gen/`), test cases (`tests/cases/`), unit testbenches of the memory interface, the FIFO, the SIMD core and the subgraph table, write unit and command unit (`unit/`), mutant table (`mutants/`) |
-| `rtl/subgraph/` | Subgraph engine units built so far, file lists `subgraph.f` and `subgraph_checkers.f` |
+| `dv/` | Testbenches of gna_top (`tb/`), of the subgraph engine (`tb_subgraph/`) and of both blocks together (`tb_system/`), reference models (`model/`), generators (`gen/`), test cases (`tests/cases/`), unit testbenches of the memory interface, the FIFO, the SIMD core, the sampler and the subgraph units (`unit/`), mutant table (`mutants/`) |
+| `rtl/subgraph/` | Subgraph engine, file lists `subgraph.f` and `subgraph_checkers.f` |
 | `formal/` | Proofs of the buffer coordinator, the split slot table, the read ID pool, the array feed and the subgraph table |
-| `syn/` | Timing constraints |
+| `syn/` | Timing constraints and layout settings |
 | `doc/` | Specification of ports, registers, descriptor, memory formats and arithmetic ([interface.rst](doc/interface.rst)), design review ([design_review.rst](doc/design_review.rst)), verification plan ([verification.rst](doc/verification.rst)), measured results ([results.rst](doc/results.rst)) and the subgraph engine's specification ([subgraph.rst](doc/subgraph.rst)) |
 | `sw/` | Software register headers ([gna_regs.h](sw/gna_regs.h), [gna_subgraph_regs.h](sw/gna_subgraph_regs.h)) |
 | `tools/` | Tool commands and versions, see [tools/README.rst](tools/README.rst) |
 
 ## Building and testing
 
-The test command is `make ci`, which runs the first six targets below. You need
+The test command is `make ci`, which runs the first seven targets below. You need
 Python 3 with NumPy and SciPy, Verilator, slang, SymbiYosys with eqy and the
 tools listed in [tools/README.rst](tools/README.rst), which also says which
 tool runs each step. The test plan is
@@ -92,17 +150,18 @@ tool runs each step. The test plan is
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the design and on the subgraph engine's units with their checkers, and slang on the top-level, unit and gate-level testbenches; waivers in `rtl/lint/`, each with its reason |
-| `make elab-gates` | Synthesis read of `gna_top` and of the subgraph engine's units (`make elab`), refusing latches, combinational loops and undriven or multiply driven nets, then a trace of each register that its clock-gate warning names to the gate enables it reaches, failing on one that reaches none (see `tools/README.rst`) |
-| `make formal` | SymbiYosys proofs (buffer coordinator, split slot table, read ID pool at small sizes, the array feed with the combination scheduler, and the subgraph table at a small size to 20 steps) |
-| `make coverage` | Every top-level case in a Verilator build with line and branch coverage, each from a random initial state, failing below 90%; exclusions in `dv/coverage/exclusions.txt`, each with its reason |
-| `make mutants` | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each against its catching test |
-| `make test` | The unit testbenches (`make unit`: memory interface, FIFO, SIMD core, subgraph table, write unit and command unit) and the top-level cases tagged `ci`, each from a random register state, against the reference model, including the performance-target cases |
+| `make lint` | Verilator `-Wall` and slang on the design, on each subgraph unit and on gna_subgraph_top with their checkers, and slang on every testbench; waivers in `rtl/lint/`, each with its reason |
+| `make elab-gates` | Synthesis read of `gna_top`, of each subgraph unit and of `gna_subgraph_top` (`make elab`), refusing latches, combinational loops and undriven or multiply driven nets, then a trace of each register that its clock-gate warning names to the gate enables it reaches, failing on one that reaches none (see `tools/README.rst`) |
+| `make formal` | SymbiYosys proofs (buffer coordinator, split slot table, read ID pool at small sizes, the array feed with the combination scheduler, and the subgraph table at a small size, k-induction, complete) |
+| `make coverage` | Every gna_top case in a Verilator build with line and branch coverage, each from a random initial state, failing below 90%; exclusions in `dv/coverage/exclusions.txt`, each with its reason |
+| `make coverage-subgraph` | The same for the subgraph engine's cases but the performance cases |
+| `make mutants` | The 41 deliberate test bugs of `dv/mutants/mutants.tsv`, each against its catching test or unit testbench |
+| `make test` | The unit testbenches (`make unit`: memory interface, FIFO, SIMD core, sampler and the five subgraph units) and the cases tagged `ci` of gna_top, the subgraph engine and the system, each from a random register state, against the reference models, including the performance-target cases |
 | `make test-all` | Every top-level case but the whole dataset graphs |
 | `make datasets` | The whole dataset graphs in both job orders |
 | `make perf` | The cases that measure the performance targets |
 | `make gl` | One case on the synthesized netlist of the top (see `dv/gl/README.rst`) |
-| `make synth` | Synthesis and timing, unit by unit, or of the whole top with `SYNTH_TOPS=gna_top` |
+| `make synth` | Synthesis and timing, unit by unit, or of a whole top with `SYNTH_TOPS=gna_top` or `SYNTH_TOPS=gna_subgraph_top` |
 | `make pnr` | Layout of each unit and the check of every layout against the sign-off criteria |
 | `make eqcheck` | Equivalence of each unit's synthesized and routed netlists with the RTL |
 | `make eqcheck-glue` | Equivalence of the glue of `gna_simd`, `gna_comb` and `gna_top` with the RTL |
@@ -130,56 +189,57 @@ the case. [doc/results.rst](doc/results.rst) describes each run.
 the whole top meet the 2,222 ps clock in the synthesis estimate. No unit
 synthesized alone has a group of failing paths that misses on logic alone,
 that is by more than the delay of its nets over the slew limit, which layout
-buffers. The whole top has four such groups (see the known issues).
+buffers. The whole top has one such group of 12.2 ps (see the known issues).
 
 `make pnr` lays out the block unit by unit, and gna_simd and gna_comb by their
 modules. At both corners all 24 layouts pass the release check: every net
-routed, no router DRC violation and no negative setup or hold slack. The
-register-file pins that stopped four layouts in release 1.0 are cleared by
-aligning the macros to the M5 tracks and by blocking M5 over the strip between
-each regfile's pins and its obstruction. `make eqcheck` proves the synthesized
-and routed netlists of every layout equal to the RTL. The glue of the large
-units and of the top is proven as synthesized (`make eqcheck-glue`) and is not
-laid out.
+routed, no router DRC violation and no negative setup or hold slack. gna_cmd,
+gna_mem and gna_edge were laid out again for this release, each at the first
+attempt. The register-file pins that stopped four layouts in release 1.0 are
+cleared by aligning the macros to the M5 tracks and by blocking M5 over the
+strip between each regfile's pins and its obstruction. `make eqcheck` proves
+the synthesized and routed netlists of every layout equal to the RTL. The glue
+of the large units and of the top is proven as synthesized (`make
+eqcheck-glue`) and is not laid out. `make gl` runs one case on the netlist of
+the whole top from X and passes.
 
 ## Known issues
 
-- The glue of gna_simd, gna_comb and gna_top and the units' floorplan at the
-  top are not laid out.
+- The glue of gna_simd, gna_comb, gna_top and gna_subgraph_top and the units'
+  floorplan at each top are not laid out. gna_mem is laid out in gna_top's
+  shape of four readers only.
 - The clock latency of each layout comes from a previous layout of the unit or
   a share of its clock-tree stage, because the tree shifts by a few ps when the
   latency changes. Every figure is at or below the insertion delay that its own
-  layout measures, by up to 43.7 ps in gna_comb_array, 43.6 ps in
-  gna_comb_wbuf and 36.1 ps in gna_gather.
-- The whole-top synthesis meets the estimate but has four groups that miss on
-  logic alone, which change from run to run with small changes elsewhere: the
-  merge unit's RAM read into its add (60.7 ps) and into its RAM's write data
-  (51.6 ps), the memory interface's ID pool into its arbiter (57.6 ps) and the
-  bias RAM's read into the finalization's output (19.8 ps past its slow nets).
-  No unit synthesized alone has one, and the layouts of those modules meet
-  setup at the slow corner. The mean multiply of gna_simd, with a copy of the
-  reciprocal in each lane, still misses by up to 187 ps unrepaired, within the
-  delay of its nets over the slew limit. Synthesized alone for their layouts,
-  gna_simd_final keeps the scale multiply (58.7 ps) and a port path (31.2 ps)
-  on logic alone, and gna_comb_out two port paths (16.9 and 11.5 ps). Their
-  layouts meet setup at the slow corner by 79.4 and 152.6 ps.
-- The subgraph engine gna_subgraph_top is specified, and its model, table,
-  write unit and command unit are built, but its walk, fetch, top, top-level and
-  system testbenches are not built. The write unit has no clock gate of its own
-  yet, and a beat waits a cycle for the buffer's write port, so a stream takes
-  at most 16 entries in 17 cycles. The sampler shared with gna_edge, and
-  sample limits other than powers of two in gna_top, are not in yet.
-- Ten top-level cases of the subgraph engine fail and are listed in
-  `dv/tests/known_issues.txt`. After a read or write error during a hop,
-  error 5 or 6 in a hop, an ABORT during a hop or a table overflow, the block
-  sets the error registers and STATUS.ERROR but stays busy with no transfer
-  open and never writes the status record. A stop after the last hop's reads,
-  such as errors 9 and 10 at the end of a hop, completes. The Verilator build
-  of `make coverage-subgraph` stops at a combinational loop that Verilator
-  reports in the fetch unit (UNOPTFLAT), so no coverage of the top is measured.
-- The subgraph table's proof is bounded at 20 steps (small table, 4-bit keys).
-  An unbounded proof did not finish. Its vertex list is one single-port RAM, so
-  the walk's reads wait in every cycle that assigns a new local ID.
+  layout measures, by up to 70.2 ps in gna_subgraph_table, 43.7 ps in
+  gna_comb_array, 43.6 ps in gna_comb_wbuf and 36.1 ps in gna_gather.
+- The hold slack at the fast corner is thin in two subgraph layouts: 1.0 ps in
+  gna_subgraph_fetch and 1.5 ps in gna_subgraph_table. Both pass.
+- The whole-top synthesis meets the estimate but has one group that misses on
+  logic alone, the finalization's scale register into a lane's requantization
+  product (12.2 ps). Such groups change from run to run with small changes
+  elsewhere (release 1.1 had four, of up to 60.7 ps). No unit synthesized alone
+  has one, and the layout of gna_simd_final meets setup at the slow corner by
+  79.4 ps. The mean multiply of gna_simd, with a copy of the reciprocal in each
+  lane, still misses unrepaired within the delay of its nets over the slew
+  limit. Synthesized alone for their layouts, gna_simd_final keeps the scale
+  multiply (58.7 ps) and a port path (31.2 ps) on logic alone, and
+  gna_comb_out two port paths (16.9 and 11.5 ps). Their layouts meet setup at
+  the slow corner by 79.4 and 152.6 ps. gna_subgraph_cmd meets the estimate by
+  5 ps, on its APB read path from port to port.
+- In the subgraph engine, the walk keeps at most 8 seed-list lines (128 seeds)
+  in flight or buffered, so a long seed list is read at about 128 seeds per
+  memory round trip. The vertex list is one single-port RAM, so the walk's reads
+  wait in every cycle that assigns a new local ID. The write unit takes at most
+  16 entries of a stream in 17 cycles.
+- The subgraph table's proof is complete at two sub-tables of 4 buckets of 2
+  entries, a stash of 2 and 4-bit keys, not at the shipped size, and it assumes
+  keys only while a batch is open.
+- The subgraph engine's arrays start on 256-byte boundaries (32-bit address
+  fields), stricter than gna_top's input format. With such arrays the write
+  unit's 4 KiB burst limit can never act, so no test reaches it.
+- The system testbench runs no error, abort or reset case and has no coverage
+  build, and `make coverage-subgraph` leaves out the three performance cases.
 - The weight loader keeps at most 16 requests of up to 16 beats in flight,
   scale and bias reads included, so a weight read quota above 16 gains nothing,
   and a quota below 16 slows the stream below the budget.
