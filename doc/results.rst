@@ -291,6 +291,76 @@ READY, pready_o, pslverr_o and irq_o) is known in every cycle after reset,
 2,725 cycles on the netlist of this release. It runs without timing and on one
 case, and took 331 s.
 
+Subgraph engine
+---------------
+
+The subgraph engine's figures come from its testbench (``make perf`` and
+``make test``, which run the same cases). The limit-use batch has 128 distinct
+seeds, fanouts 16 and 8, edge weights on and the reset shares and quotas, on
+the Chung-Lu graph of 65,536 vertices and 1,048,576 edges that its
+specification defines, with a read latency uniform in 100 to 250 cycles. The
+bench counts the lookups, read bytes and write bytes at the ports and matches
+them with the counters.
+
+.. csv-table::
+   :header-rows: 1
+   :delim: |
+
+   Case | Figure | Target | Measured
+   ``sg_perf_limit_use`` | LIMIT_USE / (64 SPAN_CYCLES) | at least 85% | 89.6%
+   ``sg_perf_limit_use`` | ID_USE / (64 SPAN_CYCLES) | reported | 73.4%
+   ``sg_perf_limit_use`` | SPAN_LOOKUPS / SPAN_CYCLES | reported | 69.6% (14,532 lookups in 20,845 span cycles, 21,101 batch cycles, no error)
+   ``sg_perf_table_bound`` | lookups per span cycle, degrees near the fanout | reported | 0.886 (31,173 in 34,883), limit use 93.0%
+   ``sg_perf_latency`` | batch cycles, 64 seeds | reported | 11,761 (limit use 85.6%)
+
+The table's unit testbench (``make unit``) fails on any cycle outside a sweep,
+hold, stop or error in which the table does not take a key, so it takes one
+lookup per cycle in every stream it runs: the same new key, keys of one bucket,
+buckets filled into the stash, and random keys with idle cycles. The seven
+system cases (``make test-all``) give the seeds' rows of the full graph bit for
+bit.
+
+Each unit is synthesized alone from ``rtl/subgraph/subgraph.f`` (``make synth
+SYNTH_TOPS=<unit>``), and the whole top with its units kept apart.
+
+.. csv-table::
+   :header-rows: 1
+   :delim: |
+
+   Top | Cells | Registers | Cell area (um2) | Macros | Macro area (um2) | Estimate slack (ps) | Worst slack, unrepaired (ps) | Failing endpoints, unrepaired
+   gna_subgraph_cmd | 12,425 | 2,975 | 1,701 | 0 | 0 | +5 | +76 | 0
+   gna_subgraph_walk | 21,053 | 5,854 | 3,129 | 2 | 459 | +52 | -63 | 65
+   gna_subgraph_fetch | 48,602 | 11,533 | 7,076 | 56 | 15,411 | +31 | +27 | 0
+   gna_subgraph_table | 19,700 | 4,491 | 2,908 | 136 | 62,055 | +374 | +429 | 0
+   gna_subgraph_write | 30,643 | 8,726 | 4,594 | 12 | 989 | +41 | +52 | 0
+   gna_subgraph_top | 153,680 | 39,673 | 22,588 | 234 | 81,514 | +15 | -19 | 13
+
+No group fails on logic alone. The walk's failing endpoints start at its read
+port's ready, behind 265.5 ps of slow nets, and its layout meets setup. The
+command unit's latest path is its APB read from port to port.
+
+.. csv-table::
+   :header-rows: 1
+   :delim: |
+
+   Layout | Cells, synthesis | Cells, layout | Macros | Die (um2) | Setup WC | Setup BC | Hold BC | Hold WC | Insertion | Latency | DRC | Unrouted
+   gna_subgraph_cmd | 12,425 | 20,556 | 0 | 3,885 | 150.6 | 392.5 | 9.3 | 22.0 | 73.4 | 62 | 0 | 0
+   gna_subgraph_walk | 21,053 | 35,515 | 2 | 8,724 | 333.4 | 509.6 | 9.7 | 31.8 | 74.0 | 71 | 0 | 0
+   gna_subgraph_fetch | 48,602 | 97,964 | 56 | 67,219 | 103.8 | 521.3 | 1.0 | 43.0 | 129.1 | 123 | 0 | 0
+   gna_subgraph_table | 19,700 | 102,746 | 136 | 334,402 | 93.5 | 372.6 | 1.5 | 67.1 | 254.2 | 184 | 0 | 0
+   gna_subgraph_write | 30,643 | 53,921 | 12 | 15,525 | 597.6 | 1,047.6 | 8.1 | 27.8 | 92.3 | 82 | 0 | 0
+
+Each layout passes at the first attempt but the table's. At the default
+utilization of 40 the table's 136 macros were packed edge to edge, and
+detailed routing stopped with unrouted nets and 17,303 violations, 13,284 of
+them on M4. At a utilization of 20 and a halo of 10, with the macros aligned
+and their pin strips blocked, it passes. The fetch and the write unit use the
+same alignment and blockage. Each latency figure is 0.85 of the least
+insertion delay of a clock-tree stage at a latency of 0. The write unit was laid
+out again after its last change, at the same settings. ``make eqcheck`` proves
+the synthesized and routed netlists of all five equal to the RTL, the longest
+in 28 s (the routed gna_subgraph_fetch).
+
 Verification
 ------------
 
