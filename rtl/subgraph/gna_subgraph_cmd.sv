@@ -509,9 +509,7 @@ module gna_subgraph_cmd
     mem_ctrl.rd_share[SgReaderFetch] = share_q[15:8];
     mem_ctrl.wr_share = '0;
     mem_ctrl.wr_share[1] = share_q[23:16];
-    for (int unsigned reader = 0; reader < $bits(mem_ctrl.rd_quota) / QuotaWidth; reader++) begin
-      mem_ctrl.rd_quota[reader] = DescQuota;
-    end
+    mem_ctrl.rd_quota = '{default: DescQuota};
     mem_ctrl.rd_quota[SgReaderWalk]  = quota_walk_q;
     mem_ctrl.rd_quota[SgReaderFetch] = quota_fetch_q;
   end

@@ -56,6 +56,7 @@ package gna_subgraph_regs_pkg;
   localparam int unsigned SgReaderDesc = 0;
   localparam int unsigned SgReaderWalk = 1;
   localparam int unsigned SgReaderFetch = 2;
+  localparam int unsigned SgReaders = 3;
 
   // Error clients
   localparam logic [2:0] SgClientDesc = 3'd0;

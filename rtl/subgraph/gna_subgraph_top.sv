@@ -65,9 +65,9 @@ module gna_subgraph_top
     output logic       m_axi_bready_o
 );
 
-  localparam int unsigned Readers = 3;
-  localparam int unsigned ReaderWalk = 1;
-  localparam int unsigned ReaderFetch = 2;
+  localparam int unsigned Readers = gna_subgraph_regs_pkg::SgReaders;
+  localparam int unsigned ReaderWalk = gna_subgraph_regs_pkg::SgReaderWalk;
+  localparam int unsigned ReaderFetch = gna_subgraph_regs_pkg::SgReaderFetch;
   localparam int unsigned WriterStatus = 0;
   localparam int unsigned WriterOutput = 1;
 
