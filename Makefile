@@ -101,6 +101,8 @@ elab:
 elab-gates: elab
 	@echo "elab-gates: clock-gate enables behind the synthesis lint warnings"
 	$(ELAB_GATES_CMD)
+	@echo "elab-gates: the same for gna_subgraph_top"
+	$(ELAB_GATES_SUBGRAPH_CMD)
 
 $(BUILD)/tb.f: FORCE | $(BUILD)
 	$(PYTHON) dv/flatten_filelist.py $(RTL_F) $(CHECK_F) $(TB_F) > $@

@@ -43,6 +43,11 @@ elab_subgraph_cmd = $(SYNTH_TOOL) lint --top $(1) --rules chip --no-latches \
 ELAB_GATES_CMD = $(PYTHON) tools/lint_gates.py --lint-log $(BUILD)/elab.log \
   --build $(BUILD)/lint-gates --synth-tool $(SYNTH_TOOL)
 
+# The same trace for the subgraph engine's top
+ELAB_GATES_SUBGRAPH_CMD = $(PYTHON) tools/lint_gates.py --lint-log $(BUILD)/elab-gna_subgraph_top.log \
+  --build $(BUILD)/lint-gates-subgraph --filelist rtl/subgraph/subgraph.f --top gna_subgraph_top \
+  --synth-tool $(SYNTH_TOOL)
+
 # Full-size synthesis and timing at the slow corner, in ps. Each top in
 # SYNTH_TOPS is built alone; gna_top keeps the units of SYNTH_UNITS apart.
 SYNTH_UNITS ?= gna_cmd gna_mem gna_edge gna_sched gna_gather gna_simd gna_abc gna_comb
