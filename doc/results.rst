@@ -309,7 +309,7 @@ them with the counters.
    Case | Figure | Target | Measured
    ``sg_perf_limit_use`` | LIMIT_USE / (64 SPAN_CYCLES) | at least 85% | 89.6%
    ``sg_perf_limit_use`` | ID_USE / (64 SPAN_CYCLES) | reported | 73.4%
-   ``sg_perf_limit_use`` | SPAN_LOOKUPS / SPAN_CYCLES | reported | 69.6% (14,532 lookups in 20,845 span cycles, 21,101 batch cycles, no error)
+   ``sg_perf_limit_use`` | SPAN_LOOKUPS / SPAN_CYCLES | reported | 69.6% (14,532 lookups in 20,845 span cycles, 21,101 batch cycles, 11,612 local IDs, no error)
    ``sg_perf_table_bound`` | lookups per span cycle, degrees near the fanout | reported | 0.886 (31,173 in 34,883), limit use 93.0%
    ``sg_perf_latency`` | batch cycles, 64 seeds | reported | 11,761 (limit use 85.6%)
 

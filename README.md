@@ -113,7 +113,7 @@ manager and one clock at 450 MHz. Its specification is
 
 | Figure | Target | Measured | Make target and case |
 | --- | --- | --- | --- |
-| Limit use, 128 seeds, fanouts 16 and 8, Chung-Lu graph of 65,536 vertices | at least 85% | 89.6% (read IDs in use 73.4%, lookups 69.6% of span cycles), 14,532 lookups, no error | `make perf`, `sg_perf_limit_use` |
+| Limit use, 128 seeds, fanouts 16 and 8, Chung-Lu graph of 65,536 vertices | at least 85% | 89.6% (read IDs in use 73.4%, lookups 69.6% of span cycles), 11,612 local IDs, no error | `make perf`, `sg_perf_limit_use` |
 | Table rate | one lookup per cycle | one per cycle in every cycle outside a sweep, hold or stop | `make unit`, `gna_subgraph_table_tb` |
 | Lookups per cycle, degrees near the fanout | reported | 0.886 | `make perf`, `sg_perf_table_bound` |
 | Batch latency, 64 seeds on the same graph | reported | 11,761 cycles | `make perf`, `sg_perf_latency` |
