@@ -154,6 +154,25 @@ package gna_tb_pkg;
     return $fgets(text, handle) > 0;
   endfunction
 
+  // Join a command's words for the log
+  function automatic string join_words(ref string words[$]);
+    string text;
+    text = words[0];
+    for (int i = 1; i < words.size(); i++) text = {text, " ", words[i]};
+    return text;
+  endfunction
+
+  // Read a whole script before it runs
+  function automatic bit read_script(input string path, ref string lines[$]);
+    int handle;
+    string text;
+    handle = $fopen(path, "r");
+    if (handle == 0) return 1'b0;
+    while (read_line(handle, text)) lines.push_back(text);
+    $fclose(handle);
+    return 1'b1;
+  endfunction
+
   function automatic void report_byte(logic [63:0] address, int position, byte expected, byte seen);
     $display("TB MISMATCH address 0x%010h byte %0d expected 0x%02h seen 0x%02h", address, position,
              expected, seen);

@@ -1277,24 +1277,6 @@ module gna_subgraph_tb;
     bad = 1'b0;
   endtask
 
-  function automatic string join_words(ref string words[$]);
-    string text;
-    text = words[0];
-    for (int i = 1; i < words.size(); i++) text = {text, " ", words[i]};
-    return text;
-  endfunction
-
-  // Read the whole script before running it
-  function automatic bit read_script(string path);
-    int handle;
-    string text;
-    handle = $fopen(path, "r");
-    if (handle == 0) return 1'b0;
-    while (read_line(handle, text)) script_lines.push_back(text);
-    $fclose(handle);
-    return 1'b1;
-  endfunction
-
   initial begin
     string script_path;
     bit done;
@@ -1317,7 +1299,7 @@ module gna_subgraph_tb;
     if (!$value$plusargs("SCRIPT=%s", script_path)) begin
       tb_error("no +SCRIPT=path given");
       tb_finish();
-    end else if (!read_script(script_path)) begin
+    end else if (!read_script(script_path, script_lines)) begin
       tb_error($sformatf("cannot open script %s", script_path));
       tb_finish();
     end else begin
