@@ -232,6 +232,9 @@ the whole top from X and passes.
   memory round trip. The vertex list is one single-port RAM, so the walk's reads
   wait in every cycle that assigns a new local ID. The write unit takes at most
   16 entries of a stream in 17 cycles.
+- Four source files are past the house limit of about 600 lines, mostly in
+  declarations and port maps: gna_subgraph_write.sv (740), gna_subgraph_fetch.sv
+  (684), gna_cmd.sv (640) and gna_subgraph_cmd.sv (616).
 - The subgraph table's proof is complete at two sub-tables of 4 buckets of 2
   entries, a stash of 2 and 4-bit keys, not at the shipped size, and it assumes
   keys only while a batch is open.
