@@ -364,20 +364,20 @@ in 28 s (the routed gna_subgraph_fetch).
 Verification
 ------------
 
-``make coverage`` measured 99.8% of the RTL's lines (3,691 of 3,698) and 99.4%
-of its branches (1,263 of 1,270), every case from a random initial state, with
-49 of the 55 testbench cover bins hit. It covers the RTL of gna_top, not the
-subgraph engine's units, which have no top-level testbench yet. ``make
-formal`` proves the buffer coordinator, the split slot table and the read ID
-pool at small sizes, and the array feed's group spacing, early reads and
-prefetch through the array hold with the combination scheduler, its fetch and
-the hold module at the shipped array size and at 8 rows (k-induction,
-complete). It also proves, to a depth of 20 steps and not beyond, that the
-subgraph table at 4 buckets of 2 entries gives no key two local IDs and
-assigns them densely. All 30 rows of ``make mutants`` are killed, proven
-equivalent or waived with a reason. ``make test-all`` passes all 119 cases,
-and ``make unit`` passes the unit testbenches of the memory interface, the
-FIFO, the SIMD core, the subgraph table and the subgraph write unit.
+``make coverage`` measured 99.8% of gna_top's lines (3,781 of 3,787) and 99.4%
+of its branches (1,290 of 1,298), every case from a random initial state, with
+49 of the 55 testbench cover bins hit. ``make coverage-subgraph`` measured
+99.0% of the subgraph engine's lines and 98.9% of its branches over its cases
+but the three performance cases. ``make formal`` proves the buffer
+coordinator, the split slot table and the read ID pool at small sizes, the
+array feed's group spacing, early reads and prefetch through the array hold
+with the combination scheduler, its fetch and the hold module at the shipped
+array size and at 8 rows, and the subgraph table at 4 buckets of 2 entries,
+a stash of 2 and 4-bit keys, where no key holds two local IDs and the IDs are
+dense (k-induction, complete). All 41 rows of ``make mutants`` are killed,
+proven equivalent or waived with a reason. ``make test-all`` passes all 162
+cases of the three testbenches and the models' self-checks, and ``make unit``
+passes the nine unit testbenches.
 
 The testbench checks the array-enable limit after every batch of every case,
 and the interrupt monitor predicts IRQ_STATUS from the status writes, fetch
