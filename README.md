@@ -228,10 +228,11 @@ the whole top from X and passes.
   the slow corner by 79.4 and 152.6 ps. gna_subgraph_cmd meets the estimate by
   5 ps, on its APB read path from port to port.
 - The command unit holds the subgraph engine's stop from a batch's first error
-  until the next batch starts, and the walk, fetch, table and write unit gates
-  take the stop as an enable, so after a failed batch their clocks stay on while
-  the ring waits for CLEAR_ERROR. Taking only the stop's first cycle needs each
-  unit to clear its registered returns without a clock, which was not done.
+  until the next batch starts, and the gates of the memory interface, the
+  walk, the fetch, the table and the write unit take the stop as an enable, so
+  after a failed batch their clocks stay on while the ring waits for
+  CLEAR_ERROR. Taking only the stop's first cycle needs each unit to clear its
+  registered returns without a clock, which was not done.
 - In the subgraph engine, the walk keeps at most 8 seed-list lines (128 seeds)
   in flight or buffered, so a long seed list is read at about 128 seeds per
   memory round trip. The vertex list is one single-port RAM, so the walk's reads
