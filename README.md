@@ -233,6 +233,12 @@ the whole top from X and passes.
   after a failed batch their clocks stay on while the ring waits for
   CLEAR_ERROR. Taking only the stop's first cycle needs each unit to clear its
   registered returns without a clock, which was not done.
+- The subgraph top keeps the memory interface's clock on through its halt of
+  12 cycles after an error response, because a halt frozen by a stopped clock
+  delayed the next batch's first address there. gna_top's gate has no such
+  term, so after a failed descriptor fetch, which raises no stop, its next
+  job's first address may wait up to 12 cycles. This follows from reading the
+  gate and was not measured.
 - In the subgraph engine, the walk keeps at most 8 seed-list lines (128 seeds)
   in flight or buffered, so a long seed list is read at about 128 seeds per
   memory round trip. The vertex list is one single-port RAM, so the walk's reads
