@@ -25,11 +25,14 @@ set_clock_latency -source $clock_latency [get_clocks port_clock]
 set_clock_uncertainty 50 [get_clocks {core_clock port_clock}]
 
 # Port delays beyond the insertion delay, minimum and maximum on every port
-# but the clock
+# but the clock. The sending unit's output budget and the receiving unit's
+# input budget add up to one period, so a path between two units that meets
+# both layouts meets the clock.
+set port_budget 0.5
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -clock port_clock -max [expr {0.35 * $clock_period}] $data_inputs
+set_input_delay -clock port_clock -max [expr {$port_budget * $clock_period}] $data_inputs
 set_input_delay -clock port_clock -min 40 $data_inputs
-set_output_delay -clock port_clock -max [expr {0.35 * $clock_period}] [all_outputs]
+set_output_delay -clock port_clock -max [expr {(1.0 - $port_budget) * $clock_period}] [all_outputs]
 set_output_delay -clock port_clock -min 0 [all_outputs]
 
 # Port drive and load
