@@ -236,7 +236,7 @@ high. A write to a read-only register is ignored without an error.
    * - 0x044
      - RD_QUOTA
      - RW
-     - 0x00103010
+     - 0x00104010
      - Outstanding read IDs allowed: [6:0] edge, [14:8] gather, [22:16]
        weight. Values of 0 count as 1 and values above 64 as 64.
    * - 0x100

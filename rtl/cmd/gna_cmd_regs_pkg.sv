@@ -23,7 +23,7 @@ package gna_cmd_regs_pkg;
 
   localparam logic [31:0] BlockId = 32'h474E_4101;
   localparam logic [31:0] ArbShareReset = 32'h0402_0802;
-  localparam logic [31:0] RdQuotaReset = 32'h0010_3010;
+  localparam logic [31:0] RdQuotaReset = 32'h0010_4010;
 
   // Performance counters, in register order from RegCounterBase
   typedef enum logic [3:0] {
