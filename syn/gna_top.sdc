@@ -31,6 +31,16 @@ set_clock_uncertainty 50 [get_clocks {core_clock port_clock}]
 set port_budget 0.5
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -clock port_clock -max [expr {$port_budget * $clock_period}] $data_inputs
+
+# The reset comes straight from the last register of the reset synchronizer,
+# whose buffer tree gets the other 0.75 of the period. The reset must reach the
+# ports' handshakes within the cycle, because no port accepts a transfer in the
+# first cycle of a reset.
+set reset_budget 0.25
+set reset_inputs [get_ports -quiet rst_ni]
+if {[llength $reset_inputs] > 0} {
+  set_input_delay -clock port_clock -max [expr {$reset_budget * $clock_period}] $reset_inputs
+}
 set_input_delay -clock port_clock -min 40 $data_inputs
 set_output_delay -clock port_clock -max [expr {(1.0 - $port_budget) * $clock_period}] [all_outputs]
 set_output_delay -clock port_clock -min 0 [all_outputs]
