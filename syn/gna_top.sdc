@@ -45,6 +45,34 @@ set_input_delay -clock port_clock -min 40 $data_inputs
 set_output_delay -clock port_clock -max [expr {(1.0 - $port_budget) * $clock_period}] [all_outputs]
 set_output_delay -clock port_clock -min 0 [all_outputs]
 
+# Boundaries whose period is split by the timing of the two sides. The
+# sending unit's output logic gets share of the period and the receiving
+# unit's input logic the rest, so the two budgets still add up to one period.
+# GNA_SDC_UNIT names the unit that these constraints are read for.
+set sdc_unit ""
+if {[info exists ::env(GNA_SDC_UNIT)]} {
+  set sdc_unit $::env(GNA_SDC_UNIT)
+}
+
+proc split_boundary {sender outputs receiver inputs share} {
+  global sdc_unit clock_period
+  if {$sdc_unit eq $sender} {
+    set_output_delay -clock port_clock -max [expr {(1.0 - $share) * $clock_period}] \
+      [get_ports $outputs]
+  }
+  if {$sdc_unit eq $receiver} {
+    set_input_delay -clock port_clock -max [expr {$share * $clock_period}] [get_ports $inputs]
+  }
+}
+
+# Split boundaries of the GNN engine's units
+
+# Split boundaries of gna_simd's modules
+
+# Split boundaries of gna_comb's modules
+
+# Split boundaries of the subgraph engine's units
+
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2 [all_outputs]

@@ -170,6 +170,7 @@ ifeq ($(strip $(clock_latency_$(PNR_UNIT))),)
 $(error no clock_latency_$(PNR_UNIT) in $(DESIGN_CONFIG))
 endif
 export GNA_CLOCK_LATENCY = $(clock_latency_$(PNR_UNIT))
+export GNA_SDC_UNIT = $(PNR_UNIT)
 
 export CORE_UTILIZATION = $(or $(utilization_$(PNR_UNIT)),40)
 export PLACE_DENSITY = $(or $(density_$(PNR_UNIT)),0.60)
