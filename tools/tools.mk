@@ -73,7 +73,7 @@ SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF*
 # With yes, each top also keeps the inner stages of synthesis in stages/,
 # which guide the equivalence checker and leave the netlist as it is
 SYNTH_STAGES ?= no
-synth_run = $(SYNTH_TOOL) tools/synth.tcl top=$(1) files=$(SYNTH_FILES) sdc=$(SYNTH_SDC) \
+synth_run = GNA_SDC_UNIT=$(1) $(SYNTH_TOOL) tools/synth.tcl top=$(1) files=$(SYNTH_FILES) sdc=$(SYNTH_SDC) \
   out=$(SYNTH_DIR)/$(1) threads=$(SYNTH_THREADS) defines=GNA_ASAP7 "units=$(SYNTH_UNITS)" \
   "blackboxes=$(SYNTH_BLACKBOXES)" memory_limit=$(SYNTH_MEMORY_LIMIT) \
   "libs=$(SYNTH_SLOW_LIBS) $(SYNTH_MACRO_LIBS)" "lefs=$(SYNTH_LEFS)" "dont_use=$(SYNTH_DONT_USE)" \
