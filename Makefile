@@ -19,15 +19,17 @@ SUBGRAPH_UNITS := gna_subgraph_cmd gna_subgraph_walk gna_subgraph_fetch gna_subg
   gna_subgraph_write
 SUBGRAPH_TOPS := $(SUBGRAPH_UNITS) gna_subgraph_top
 
-# Lint waivers of each subgraph top. A unit linted alone has interface ports
-# with no other end, and its own file waives only those.
-lint_waivers_gna_subgraph_table := rtl/lint/subgraph_table_waivers.vlt
-lint_waivers_gna_subgraph_write := rtl/lint/subgraph_table_waivers.vlt rtl/lint/subgraph_write_waivers.vlt
-lint_waivers_gna_subgraph_walk := rtl/lint/subgraph_table_waivers.vlt rtl/lint/subgraph_walk_waivers.vlt
-lint_waivers_gna_subgraph_fetch := rtl/lint/subgraph_table_waivers.vlt rtl/lint/subgraph_write_waivers.vlt \
+# Lint waivers of each subgraph top. The package waivers hold wherever the
+# subgraph list is read. A unit linted alone has interface ports with no other
+# end, and its own file waives only those, so none of them reaches the top.
+lint_waivers_subgraph := rtl/lint/subgraph_pkg_waivers.vlt
+lint_waivers_gna_subgraph_table := $(lint_waivers_subgraph) rtl/lint/subgraph_table_waivers.vlt
+lint_waivers_gna_subgraph_write := $(lint_waivers_subgraph) rtl/lint/subgraph_write_waivers.vlt
+lint_waivers_gna_subgraph_walk := $(lint_waivers_subgraph) rtl/lint/subgraph_walk_waivers.vlt
+lint_waivers_gna_subgraph_fetch := $(lint_waivers_subgraph) rtl/lint/subgraph_write_waivers.vlt \
   rtl/lint/subgraph_fetch_waivers.vlt
-lint_waivers_gna_subgraph_cmd := rtl/lint/subgraph_table_waivers.vlt rtl/lint/subgraph_cmd_waivers.vlt
-lint_waivers_gna_subgraph_top := rtl/lint/subgraph_table_waivers.vlt rtl/lint/subgraph_top_waivers.vlt
+lint_waivers_gna_subgraph_cmd := $(lint_waivers_subgraph) rtl/lint/subgraph_cmd_waivers.vlt
+lint_waivers_gna_subgraph_top := $(lint_waivers_subgraph) rtl/lint/subgraph_top_waivers.vlt
 
 .PHONY: ci lint elab elab-gates test test-all unit formal synth pnr gl clean
 

@@ -6,6 +6,8 @@
 lint_off -rule UNDRIVEN -file "*rtl/if/gna_sg_local_if.sv"
 lint_off -rule UNDRIVEN -file "*rtl/if/gna_wr_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gna_wr_if.sv"
+// The results' edge positions are read only by the top's checker
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gna_sg_local_if.sv" -match "*'position'*"
 
 // The batch configuration also carries the fields of the walk and the fetch
 lint_off -rule UNUSEDSIGNAL -file "*rtl/subgraph/gna_subgraph_write.sv" -match "*'config_i'*"
