@@ -289,7 +289,8 @@ eqcheck-glue: EQ_WALL = $(EQ_GLUE_WALL)
 eqcheck-glue: $(foreach top,$(EQ_GLUE_TOPS),$(EQ_GLUE_DIR)/synth/$(top)/stages/hints.lec)
 	$(call eq_run,$(EQ_GLUE_DIR),$(EQ_GLUE_TOPS),synthesized=$(EQ_GLUE_DIR)/synth/{unit}/{unit}.v,$(EQ_GLUE_DIR)/synth/{unit}/stages,$(EQ_GLUE_BOXES))
 
-# Line and branch coverage of every case in a Verilator build, see dv/coverage/
+# Line and branch coverage of every case in a Verilator build, see dv/coverage/.
+# A failing case fails the target once the report is written.
 COV_DIR := $(BUILD)/cov
 COV_BIN := $(COV_DIR)/obj/gna_tb_cov
 COV_SOURCES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv $(TB_F) dv/tb/*.sv)
@@ -304,15 +305,17 @@ $(COV_BIN): $(COV_SOURCES)
 
 coverage: $(COV_BIN)
 	rm -rf $(COV_DIR)/tests
-	-SIM_CMD="$(abspath $(COV_BIN)) +verilator+rand+reset+2 +verilator+seed+{seed}" \
+	status=0; \
+	SIM_CMD="$(abspath $(COV_BIN)) +verilator+rand+reset+2 +verilator+seed+{seed}" \
 	  $(PYTHON) dv/run_tests.py --all --exclude-tag dataset_full --exclude-tag subgraph \
 	  --exclude-tag system -j $(JOBS) \
-	  --build $(COV_DIR)/tests
+	  --build $(COV_DIR)/tests || status=1; \
 	$(PYTHON) dv/coverage/cov_report.py --exclude dv/coverage/exclusions.txt \
-	  --binary $(COV_BIN) --out $(COV_DIR)/report $(COV_DIR)/tests
+	  --binary $(COV_BIN) --out $(COV_DIR)/report $(COV_DIR)/tests || status=1; \
+	exit $$status
 
 # The subgraph engine's cases in a Verilator build of its testbench, with the
-# same coverage report and target
+# same coverage report and target, and failing on a failing case as well
 COV_SUBGRAPH_BIN := $(COV_DIR)/obj_subgraph/gna_subgraph_tb_cov
 COV_SUBGRAPH_SOURCES := $(wildcard rtl/subgraph/*.f rtl/subgraph/*.sv rtl/if/*.sv rtl/lib/*.sv \
   $(SUBGRAPH_TB_F) dv/tb_subgraph/*.sv dv/tb/*.sv)
@@ -328,10 +331,13 @@ $(COV_SUBGRAPH_BIN): $(COV_SUBGRAPH_SOURCES)
 
 coverage-subgraph: $(COV_SUBGRAPH_BIN)
 	rm -rf $(COV_DIR)/subgraph-tests
-	-SUBGRAPH_SIM_CMD="$(abspath $(COV_SUBGRAPH_BIN)) +verilator+rand+reset+2 +verilator+seed+{seed}" \
-	  $(PYTHON) dv/run_tests.py --tag subgraph --exclude-tag perf -j $(JOBS) --build $(COV_DIR)/subgraph-tests
+	status=0; \
+	SUBGRAPH_SIM_CMD="$(abspath $(COV_SUBGRAPH_BIN)) +verilator+rand+reset+2 +verilator+seed+{seed}" \
+	  $(PYTHON) dv/run_tests.py --tag subgraph --exclude-tag perf -j $(JOBS) \
+	  --build $(COV_DIR)/subgraph-tests || status=1; \
 	$(PYTHON) dv/coverage/cov_report.py --binary $(COV_SUBGRAPH_BIN) --out $(COV_DIR)/subgraph-report \
-	  $(COV_DIR)/subgraph-tests
+	  $(COV_DIR)/subgraph-tests || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)
