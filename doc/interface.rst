@@ -141,7 +141,9 @@ Registers
 Registers are 32 bits wide at 4-byte aligned offsets. Every access completes in
 its first access cycle (``pready_o`` is high in the access phase). An access to
 an offset not listed below reads zero, writes nothing and returns ``pslverr_o``
-high. A write to a read-only register is ignored without an error.
+high. A write to a read-only register is ignored without an error. Bits
+outside the listed fields read zero, except in RD_QUOTA, which returns every
+bit as written.
 
 .. list-table::
    :header-rows: 1
@@ -253,7 +255,8 @@ high. A write to a read-only register is ignored without an error.
      - LANE_BUSY
      - RO
      - 0
-     - Lane-cycles in which a lane accumulated a valid feature
+     - Lane-cycles in which a lane accumulated a valid feature of a fetched
+       block. A block skipped as zero counts none.
    * - 0x10C
      - RD_BUSY
      - RO
@@ -322,7 +325,8 @@ high. A write to a read-only register is ignored without an error.
      - Cycles in which the combination array waited for a weight row
 
 Counters count from reset or CLEAR_COUNTERS, wrap at 2\ :sup:`32`, and count
-across jobs. The read-byte counters count 64 bytes for every read beat accepted,
+across jobs. Events in the access cycle of a CLEAR_COUNTERS write and in the two
+cycles before it may or may not be counted. The read-byte counters count 64 bytes for every read beat accepted,
 including beats that are discarded after an error. JOBS counts every descriptor
 taken from the ring, including one whose fetch failed. TILES counts the tiles of
 both passes of a combine-first job. The aggregation engine is busy in a cycle when the edge unit, the
@@ -442,10 +446,11 @@ The rules for requests that meet on the ring are:
   allowed, and the block uses the new values for its next fetch.
 * Clearing CTRL.ENABLE while a job runs lets that job finish, and no further
   descriptor is fetched.
-* ABORT written while no job runs has no effect. ABORT acts from the cycle the
-  descriptor fetch is issued until the job's last pass ends, and is ignored once
-  the status record is being written.
-* The block reads a descriptor exactly once, at its fetch. The status record is
+* ABORT written while STATUS.BUSY is clear has no effect. ABORT acts from the
+  first cycle in which STATUS.BUSY is set for a job, which can be before its
+  descriptor is read, until the job's last pass ends, and is ignored once the
+  status record is being written.
+* The block reads a descriptor at most once, at its fetch. The status record is
   the last write of a job and is issued after every output write of the job has
   its write response, so when you see the status record or the interrupt, the
   outputs are in memory.
@@ -599,9 +604,9 @@ beat with strobes on those 32 bytes only.
    * - 0xEC
      - [7:0] error address bits 39:32
    * - 0xF0
-     - Aggregation cycles of the job
+     - Cycles of the job counted in AGG_CYCLES
    * - 0xF4
-     - Combination cycles of the job
+     - Cycles of the job counted in COMB_CYCLES
    * - 0xF8
      - Zero
    * - 0xFC
@@ -801,8 +806,8 @@ aggregated row (D_IN blocks for the main and transform passes, D_OUT blocks for
 the aggregate pass), a tile holds T = max(32, 32 floor(2048 / (32 B)))
 vertices, and the last tile of an interval holds the remainder. The tiles of an
 interval are written to memory in order, and the TILES counter and the status
-record count a tile once every output row and bitmap of it has been accepted
-for writing.
+record count a tile once every output row and bitmap beat of it has been
+transferred on the W channel.
 
 Errors, abort and drain
 -----------------------
@@ -812,9 +817,11 @@ a host abort stops the running job. After an error response, no new read or
 write address of the job is presented in any cycle after the one in which the
 response is transferred. After an ABORT write, a new address can still be
 presented in the cycle that follows the write's access phase, and none after
-that. A column index out of range or a decreasing row pointer stops the job a
-few cycles after the beat that carries it, and reads issued in that time
-complete and are discarded. Once the job has stopped:
+that. A column index out of range or a decreasing row pointer stops the job
+when the edge unit reaches it, which can be long after the beat that carries it
+because row pointers and indices are read ahead, and reads issued in that time
+complete and are discarded. When a job holds more than one such error, which of
+them is reported is free. Once the job has stopped:
 
 * no new read or write address is issued for the job, but the status record;
 * read bursts already issued complete, and their data is discarded;
