@@ -247,7 +247,8 @@ Registers
 Registers are 32 bits wide at 4-byte aligned offsets. Every access completes in
 its first access cycle (``pready_o`` is high in the access phase). An access to
 an offset not listed below reads zero, writes nothing and returns ``pslverr_o``
-high. A write to a read-only register is ignored without an error. Offsets 0x000
+high. A write to a read-only register is ignored without an error. Bits
+outside the listed fields read zero. Offsets 0x000
 to 0x044 have the layout and behaviour of the GNN engine's registers of the
 same names, except where the table says otherwise.
 
@@ -278,8 +279,9 @@ same names, except where the table says otherwise.
      - 0xC
      - [0] BUSY: a descriptor is being fetched, run or completed. [1] ERROR:
        the ring is halted by an error. [2] EMPTY: RING_HEAD equals RING_TAIL.
-       [3] SWEEP: the table sweep is running. [5:4] HOP: the hop whose entries
-       the table is processing while BUSY is set, otherwise 0. [11:8] EPOCH:
+       [3] SWEEP: the table sweep is running. [5:4] HOP: while BUSY is set, the
+       hop whose entries the table is processing, or the last hop once the
+       table has finished it, otherwise 0. [11:8] EPOCH:
        the epoch of the running or last batch, 0 until the first batch after
        reset.
    * - 0x00C
@@ -438,8 +440,8 @@ beats that are discarded after an error. BATCHES counts every descriptor taken
 from the ring, including one whose fetch failed. For a batch that completes,
 LOOKUPS, the read-byte counters, WR_BYTES, LOCAL_IDS, EDGES and STASH_INSERTS
 follow exactly from the batch and the rules of this document, so the model
-predicts them. An event in the cycle of a CLEAR_COUNTERS write may or may not be
-counted.
+predicts them. Events in the access cycle of a CLEAR_COUNTERS write and in the
+two cycles before it may or may not be counted.
 
 Interrupt
 ~~~~~~~~~
@@ -574,10 +576,10 @@ The rules for requests that meet on the ring are those of the GNN engine:
   allowed, and the block uses the new values for its next fetch.
 * Clearing CTRL.ENABLE while a batch runs lets that batch finish, and no
   further descriptor is fetched.
-* ABORT written while no batch runs has no effect. ABORT acts from the cycle
-  the descriptor fetch is issued, and is ignored once the status record is
-  being written.
-* The block reads a descriptor exactly once, at its fetch. The status record
+* ABORT written while STATUS.BUSY is clear has no effect. ABORT acts from the
+  first cycle in which STATUS.BUSY is set for a batch, which can be before its
+  descriptor is read, and is ignored once the status record is being written.
+* The block reads a descriptor at most once, at its fetch. The status record
   is the last write of a batch and is issued after every output write of the
   batch has its write response, so when you see the status record or the
   interrupt, the outputs are in memory.
@@ -822,8 +824,10 @@ Epochs and sweeps
 
 Every entry carries a 4-bit epoch, and it is in use only when its epoch equals
 the epoch of the running batch. Every batch whose descriptor is valid takes
-the next epoch, from 1 to 15 in turn, so the table is empty at the start of
-every batch without a write to each entry. Epoch 0 is never a batch's epoch.
+the next epoch, from 1 to 15 in turn, when it starts, after its descriptor has
+been checked, so the table is empty at the start of every batch without a
+write to each entry. A batch that stops before then takes none, and
+STATUS.EPOCH shows the epoch of the last batch that took one. Epoch 0 is never a batch's epoch.
 The stash is emptied at the start of every batch.
 
 A sweep writes every entry with epoch 0, one bucket of each sub-table per
@@ -897,8 +901,9 @@ in hop and frontier order, with their entries in stratum order. Before it
 issues a read, the fetch reserves a block of four beats for it in a return
 buffer of 192 beats, sized for the reset fetch quota of 48 reads of up to 4
 beats, so a return never waits. Every read takes a whole block, whatever its
-length, so at most 48 fetch reads are outstanding and a fetch quota above 48
-gains nothing. A line of column indices can carry up to 16 sampled indices,
+length, so at most 48 fetch reads are outstanding. A read that crosses a 4 KiB
+boundary is issued as two bursts, both counted by the fetch quota, so a quota
+above 48 helps only such reads. A line of column indices can carry up to 16 sampled indices,
 and the fetch extracts one index and one weight per cycle, which matches the
 table.
 
