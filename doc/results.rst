@@ -22,9 +22,11 @@ Performance runs
 ----------------
 
 The lane-utilization graph has 4,096 vertices with power-law degrees (average
-8, maximum 64 times the average) and 256-byte rows, numbered so that each
+16, maximum 64 times the average) and 256-byte rows, numbered so that each
 vertex's sources lie within 512 vertices of it, as a graph partitioner would
-place them, so that the 1,024-row window holds them. The read-busy graph has
+place them, so that the 1,024-row window holds them. The job sums with the self
+term at SAMPLE_LIMIT 32, THRESHOLD 8 and D_OUT 32, with a read latency uniform
+in 100 to 250 cycles. The read-busy graph has
 16,384 vertices with random sources, dense 256-byte rows and a read latency
 uniform in 100 to 250 cycles, so nearly every request misses the window. The
 feature-bytes run zeroes half of the 64-byte blocks at random and compares the

@@ -173,8 +173,8 @@ the case. [doc/results.rst](doc/results.rst) describes each run.
 
 | Figure | Target | Measured | Make target and case |
 | --- | --- | --- | --- |
-| Lane utilization, disperse mode | at least 85% | 89.8% (window hit rate 88.8%) | `make perf`, `perf_lane_utilization` |
-| Lane utilization, concentrated only | reported | 84.9% (window hit rate 89.7%) | `make perf`, `perf_lane_utilization` |
+| Lane utilization, disperse mode, sources within 512 vertices | at least 85% | 89.8% (window hit rate 88.8%) | `make perf`, `perf_lane_utilization` |
+| Lane utilization, concentrated only, sources within 512 vertices | reported | 84.9% (window hit rate 89.7%) | `make perf`, `perf_lane_utilization` |
 | Read channel busy on window misses | at least 85% | 92.5% | `make perf`, `perf_read_busy` |
 | Feature bytes, half the blocks zero, against skipping off | at most 55% | 50.1% | `make perf`, `perf_feature_bytes` |
 | Array enable, d_in = 16 (40 tiles) | at most 3,200 cycles | 1,874 cycles | `make perf`, `perf_array_enable` |
