@@ -42,6 +42,9 @@ CLIENT_STATUS = 5
 CLIENT_HOST = 6
 CLIENT_CMD = 7
 
+# Abort written after an error response of the batch has been transferred
+ABORT_AFTER_ERROR = "after_error"
+
 HOP_FIELDS = ("sample_seed", "limits", "out_row_ptr_addr", "out_col_idx_addr",
               "out_edge_weight_addr")
 ADDRESS_FIELDS = ("seed_list_addr", "row_ptr_addr", "col_idx_addr", "edge_weight_addr",
@@ -508,8 +511,10 @@ class SubgraphModel:
     def run(self, desc_addr, ring_index=0, faults=(), abort=False):
         """Run one descriptor and update memory.
 
-        abort asks for a host abort at some time while the batch runs. Outcomes that
-        depend on timing the specification leaves free raise Unpredictable.
+        abort asks for a host abort at some time while the batch runs, or with
+        ABORT_AFTER_ERROR for one written after an error response of the batch has been
+        transferred, which the first error rule then ignores. Outcomes that depend on
+        timing the specification leaves free raise Unpredictable.
         """
         outcome = Outcome(desc_addr, ring_index)
         read_faults = [f for f in faults if f.kind == "rd"]
@@ -587,7 +592,10 @@ class SubgraphModel:
                     raise Unpredictable("write fault on a beat after its burst's first")
                 errors.append((fault.code(), CLIENT_WRITE, hop, first))
 
-        if abort:
+        if abort == ABORT_AFTER_ERROR:
+            if not errors:
+                raise Unpredictable("abort after an error response of a batch that has none")
+        elif abort:
             if errors:
                 raise Unpredictable("abort of a batch that fails by itself")
             errors.append((ERR_ABORT, CLIENT_HOST, 0, desc_addr))

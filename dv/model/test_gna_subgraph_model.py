@@ -801,6 +801,18 @@ def check_faults():
     memory = fresh()
     expect(sm.SubgraphModel(memory).run(address, abort=True), 8, 6, 0, address)
 
+    # Abort after a read or write error response: the response stays the first error
+    memory = fresh()
+    outcome = sm.SubgraphModel(memory).run(address, faults=[sm.Fault("rd", SEED_LIST,
+                                                                      SEED_LIST, 3)],
+                                           abort=sm.ABORT_AFTER_ERROR)
+    expect(outcome, 2, 1, 0, SEED_LIST)
+    memory = fresh()
+    outcome = sm.SubgraphModel(memory).run(address, faults=[sm.Fault("wr", out_col, out_col, 2)],
+                                           abort=sm.ABORT_AFTER_ERROR)
+    expect(outcome, 3, 4, 1, out_col)
+    expect_refused(fresh(), address, abort=sm.ABORT_AFTER_ERROR)
+
     # A data error late in the batch and a read fault on an earlier line
     bad = dict(graph)
     bad["col"] = dict(graph["col"])
@@ -822,7 +834,8 @@ def check_faults():
     expect_refused(memory.copy(), address, abort=True)
     expect_refused(memory.copy(), address, faults=[sm.Fault("wr", out_col, out_col, 2)])
     print("faults: descriptor, seed list, column index, write burst and status errors, "
-          "abort, and a read error ahead of a data error")
+          "abort alone and after a read or write error response, and a read error ahead of "
+          "a data error")
 
 
 def main():
