@@ -31,6 +31,8 @@ module gna_subgraph_tb;
   localparam logic [ApbAddrWidth-1:0] RdBytesWalkOffset = 12'h11C;
   localparam logic [ApbAddrWidth-1:0] RdBytesFetchOffset = 12'h120;
   localparam logic [ApbAddrWidth-1:0] WrBytesOffset = 12'h124;
+  localparam logic [ApbAddrWidth-1:0] LocalIdsOffset = 12'h12C;
+  localparam logic [ApbAddrWidth-1:0] EdgesOffset = 12'h13C;
   localparam logic [ApbAddrWidth-1:0] LastCounter = 12'h14C;
   localparam int unsigned AbortBit = 1;
   localparam int unsigned ClearCountersBit = 3;
@@ -42,6 +44,9 @@ module gna_subgraph_tb;
   localparam int unsigned DescriptorAlignWidth = 7;
   localparam int unsigned StatusWordByte = 32;
   localparam int unsigned CyclesWordByte = 60;
+  localparam int unsigned VertexCountWordByte = 40;
+  localparam int unsigned EdgeCountWordByte = 48;
+  localparam int unsigned Hops = 3;
   localparam int unsigned MaxBurstBeats = 4;
 
   // Read classes of the counters
@@ -99,6 +104,46 @@ module gna_subgraph_tb;
   logic [1:0] bresp;
   logic bvalid;
   logic bready;
+
+  // APB host outputs, and a write placed at an exact cycle that replaces them
+  logic host_psel;
+  logic host_penable;
+  logic host_pwrite;
+  logic [ApbAddrWidth-1:0] host_paddr;
+  logic [ApbDataWidth-1:0] host_pwdata;
+  logic [3:0] host_pstrb;
+  logic [2:0] host_pprot;
+  logic exact_active;
+  bit exact_written;
+  longint unsigned exact_access_cycle;
+  logic [AddrWidth-1:0] exact_descriptor;
+  logic [AddrWidth-1:0] status_address;
+  longint unsigned status_cycle;
+  logic exact_psel;
+  logic exact_penable;
+  logic [ApbAddrWidth-1:0] exact_paddr;
+  logic [ApbDataWidth-1:0] exact_pwdata;
+
+  initial begin
+    exact_active = 1'b0;
+    exact_written = 1'b0;
+    exact_access_cycle = 0;
+    exact_descriptor = '0;
+    status_address = '0;
+    status_cycle = 0;
+    exact_psel = 1'b0;
+    exact_penable = 1'b0;
+    exact_paddr = '0;
+    exact_pwdata = '0;
+  end
+
+  assign psel = exact_active ? exact_psel : host_psel;
+  assign penable = exact_active ? exact_penable : host_penable;
+  assign pwrite = exact_active ? 1'b1 : host_pwrite;
+  assign paddr = exact_active ? exact_paddr : host_paddr;
+  assign pwdata = exact_active ? exact_pwdata : host_pwdata;
+  assign pstrb = exact_active ? 4'hF : host_pstrb;
+  assign pprot = exact_active ? 3'b000 : host_pprot;
 
   int unsigned irq_rises;
   int unsigned irq_done_sets;
@@ -235,13 +280,13 @@ module gna_subgraph_tb;
       .LastCounter(LastCounter)
   ) u_apb (
       .clk_i    (clk),
-      .psel_o   (psel),
-      .penable_o(penable),
-      .pwrite_o (pwrite),
-      .paddr_o  (paddr),
-      .pwdata_o (pwdata),
-      .pstrb_o  (pstrb),
-      .pprot_o  (pprot),
+      .psel_o   (host_psel),
+      .penable_o(host_penable),
+      .pwrite_o (host_pwrite),
+      .paddr_o  (host_paddr),
+      .pwdata_o (host_pwdata),
+      .pstrb_o  (host_pstrb),
+      .pprot_o  (host_pprot),
       .pready_i (pready),
       .prdata_i (prdata),
       .pslverr_i(pslverr)
@@ -579,6 +624,13 @@ module gna_subgraph_tb;
         begin
           batch_cycles = cycles - batch_start;
           batch_state  = BatchStatus;
+          status_address = awaddr;
+          status_cycle = cycles;
+          if (exact_written && awaddr == exact_descriptor + StatusBeatOffset &&
+              cycles > exact_access_cycle)
+            $display("TB status record presented at cycle %0d, %0d cycles after the ABORT access phase",
+                     cycles, cycles - exact_access_cycle);
+          exact_written = 1'b0;
           if (reads_open != 0 || writes_open != 0)
             tb_error($sformatf(
                      "status record 0x%010h issued at cycle %0d with %0d reads and %0d writes open",
@@ -725,6 +777,117 @@ module gna_subgraph_tb;
     seen = read_hit;
     if (!seen) return;
     for (longint unsigned i = 0; i < delay; i++) @(posedge clk);
+  endtask
+
+  // Address of the next read beat of each ID and of the write burst whose response is due
+  // next, updated with nonblocking assignments so that a task woken by the clock edge reads
+  // the values of the cycle that the edge ends
+  localparam int unsigned ResponseDepth = 256;
+  logic [AddrWidth-1:0] next_read_beat[ReadIds];
+  logic [AddrWidth-1:0] response_address[ResponseDepth];
+  int unsigned write_addresses_taken;
+  int unsigned write_responses_taken;
+
+  initial begin
+    write_addresses_taken = 0;
+    write_responses_taken = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_ni !== 1'b1) begin
+      write_addresses_taken <= 0;
+      write_responses_taken <= 0;
+    end else begin
+      // Step the beat address before taking a new one, so an ID reused in the cycle of its
+      // last beat starts at its new address
+      if (read_beat) next_read_beat[rid] <= next_read_beat[rid] + AddrWidth'(BeatBytes);
+      if (read_address) next_read_beat[arid] <= araddr;
+      if (write_address) begin
+        response_address[write_addresses_taken%ResponseDepth] <= awaddr;
+        write_addresses_taken <= write_addresses_taken + 1;
+      end
+      if (write_response) write_responses_taken <= write_responses_taken + 1;
+    end
+  end
+
+  // Write ABORT with its access phase exactly offset cycles after the cycle in which the
+  // first error response at the ports is transferred. The response must be of the given
+  // kind, a read beat or a write response, and its beat or burst must start in low to high.
+  task automatic abort_after_error(input bit write, input logic [AddrWidth-1:0] low,
+                                   input logic [AddrWidth-1:0] high,
+                                   input longint unsigned offset, input longint unsigned timeout);
+    longint unsigned start;
+    longint unsigned response_cycle;
+    longint unsigned access_cycle;
+    logic [AddrWidth-1:0] address;
+    logic access_ready;
+    logic access_error;
+    bit read_error;
+    bit write_error;
+    start = cycles;
+    read_error = 1'b0;
+    write_error = 1'b0;
+
+    // Sample the response handshakes at each edge
+    while (!read_error && !write_error && cycles - start < timeout) begin
+      @(posedge clk);
+      read_error  = read_beat && rresp[1] === 1'b1;
+      write_error = write_response && bresp[1] === 1'b1;
+    end
+    if (!read_error && !write_error) begin
+      script_error($sformatf("abort_after_error: no error response in %0d cycles", timeout));
+      return;
+    end
+    response_cycle = cycles;
+    if (write ? !write_error : !read_error) begin
+      script_error($sformatf("abort_after_error: the first error response at cycle %0d is a %s",
+                             response_cycle, write_error ? "write response" : "read beat"));
+      return;
+    end
+    address = write ? response_address[write_responses_taken%ResponseDepth] :
+        next_read_beat[rid];
+    if (address < low || address > high) begin
+      script_error($sformatf(
+                   "abort_after_error: the first error response at cycle %0d is for 0x%010h, outside 0x%010h to 0x%010h",
+                   response_cycle, address, low, high));
+      return;
+    end
+
+    // Drive the setup phase in the cycle before the access phase
+    repeat (int'(offset) - 2) @(posedge clk);
+    exact_paddr   <= CtrlOffset;
+    exact_pwdata  <= CtrlEnableAbort;
+    exact_psel    <= 1'b1;
+    exact_penable <= 1'b0;
+    exact_active  <= 1'b1;
+    @(posedge clk);
+    exact_penable <= 1'b1;
+    @(posedge clk);
+    access_cycle = cycles;
+    access_ready = pready;
+    access_error = pslverr;
+    exact_psel <= 1'b0;
+    exact_penable <= 1'b0;
+    exact_active <= 1'b0;
+
+    if (access_ready !== 1'b1 || access_error !== 1'b0)
+      script_error($sformatf("abort_after_error: ABORT access at cycle %0d got pready %b pslverr %b",
+                             access_cycle, access_ready, access_error));
+    else if (access_cycle != response_cycle + offset)
+      script_error($sformatf("abort_after_error: ABORT access at cycle %0d, wanted %0d",
+                             access_cycle, response_cycle + offset));
+    else
+      $display("TB %s error response for 0x%010h at cycle %0d, ABORT access phase at cycle %0d (t + %0d)",
+               write ? "write" : "read", address, response_cycle, access_cycle, offset);
+
+    // Report where the status record falls relative to the ABORT
+    exact_access_cycle = access_cycle;
+    exact_descriptor = batch_descriptor;
+    exact_written = 1'b1;
+    @(posedge clk);
+    if (status_address == exact_descriptor + StatusBeatOffset && status_cycle <= access_cycle)
+      $display("TB status record presented at cycle %0d, %0d cycles before the ABORT access phase",
+               status_cycle, access_cycle - status_cycle);
   endtask
 
   // New addresses after an error response or an ABORT write. Only the status record may
@@ -937,6 +1100,50 @@ module gna_subgraph_tb;
       $display("PERF %s.%s %0d", label, counter_name(ApbAddrWidth'(offset)), value[offset/4]);
   endtask
 
+  // Counts of a stopped batch against the data that crossed the W channel. A written
+  // column or seed map entry was looked up, and WR_BYTES counts the beats transferred.
+  task automatic check_stop_counts(input logic [AddrWidth-1:0] descriptor);
+    logic [ApbDataWidth-1:0] lookups;
+    logic [ApbDataWidth-1:0] written;
+    logic [ApbDataWidth-1:0] local_ids[Hops+1];
+    logic [ApbDataWidth-1:0] edges[Hops+1];
+    logic [31:0] record_vertices[2];
+    logic [31:0] record_edges[Hops+1];
+    logic [AddrWidth-1:0] record;
+    record = descriptor + StatusBeatOffset;
+    u_apb.read(LookupsOffset, lookups);
+    u_apb.read(WrBytesOffset, written);
+    for (int h = 0; h <= Hops; h++) u_apb.read(LocalIdsOffset + ApbAddrWidth'(4 * h), local_ids[h]);
+    edges[0] = '0;
+    for (int h = 1; h <= Hops; h++) u_apb.read(EdgesOffset + ApbAddrWidth'(4 * (h - 1)), edges[h]);
+    for (int i = 0; i < 2; i++) begin
+      int unsigned word_byte;
+      word_byte = VertexCountWordByte + 4 * i;
+      record_vertices[i] = memory_word(record + AddrWidth'(word_byte));
+    end
+    record_edges[0] = '0;
+    for (int h = 1; h <= Hops; h++) begin
+      int unsigned word_byte;
+      word_byte = EdgeCountWordByte + 4 * (h - 1);
+      record_edges[h] = memory_word(record + AddrWidth'(word_byte));
+    end
+
+    $display("TB stopped batch 0x%010h record: n %0d %0d %0d %0d, edges %0d %0d %0d", descriptor,
+             record_vertices[0][15:0], record_vertices[0][31:16], record_vertices[1][15:0],
+             record_vertices[1][31:16], record_edges[1], record_edges[2], record_edges[3]);
+    $display("TB stopped batch 0x%010h counters: LOCAL_IDS %0d %0d %0d %0d, EDGES %0d %0d %0d, LOOKUPS %0d, WR_BYTES %0d",
+             descriptor, local_ids[0], local_ids[1], local_ids[2], local_ids[3], edges[1], edges[2],
+             edges[3], lookups, written);
+    $display("TB stopped batch 0x%010h ports: %0d beats written, %0d seed map and column entries written",
+             descriptor, written_beats, written_lookup_bytes / 4);
+    if (written != 32'(64 * written_beats))
+      tb_error($sformatf("WR_BYTES %0d after the stop, %0d beats crossed the W channel", written,
+                         written_beats));
+    if (longint'(lookups) < written_lookup_bytes / 4)
+      tb_error($sformatf("LOOKUPS %0d below the %0d seed map and column entries written", lookups,
+                         written_lookup_bytes / 4));
+  endtask
+
   // Script state
   string script_folder;
   string script_lines[$];
@@ -958,8 +1165,9 @@ module gna_subgraph_tb;
       "apb_write", "write_range", "lookup_range", "ring_range", "allow_error": format = "hh";
       "poll": format = "hhhd";
       "abort_after_read": format = "hhdd";
+      "abort_after_error": format = "shhdd";
       "reset_after_read": format = "hhddd";
-      "quiet_arm": format = "h";
+      "quiet_arm", "stop_counts": format = "h";
       "check_error": format = "hhd";
       "counters": format = "ds";
       "batch_cycles": format = "sh";
@@ -1204,6 +1412,22 @@ module gna_subgraph_tb;
                    read_hit_address, read_hit_cycle, number[4], cycles);
           pulse_reset(int'(number[4]));
         end
+      end
+
+      "stop_counts": check_stop_counts(AddrWidth'(number[1]));
+
+      "abort_after_error": begin
+        if (words[1] != "rd" && words[1] != "wr") begin
+          script_error("abort_after_error takes rd or wr");
+          return;
+        end
+        if (number[2] > number[3] || number[4] < 2 || number[4] > 64'(MaxLatency) ||
+            number[5] == 0) begin
+          script_error("abort_after_error needs LO <= HI, an offset of 2 to 1000000 and a time-out");
+          return;
+        end
+        abort_after_error(words[1] == "wr", AddrWidth'(number[2]), AddrWidth'(number[3]),
+                          number[4], number[5]);
       end
 
       "quiet_arm": begin
