@@ -479,6 +479,21 @@ class SubgraphCaseBuilder:
                         self.max_wait())
         batch["abort"] = True
 
+    def step_abort_after_error(self, step):
+        """ABORT with its access phase a set number of cycles after the batch's first error
+        response at the ports, which stays the first error."""
+        batch = self.batches[step["batch"]]
+        if not batch.get("armed") or len(batch["faults"]) != 1:
+            raise CaseError("abort_after_error needs batch %s submitted with one fault"
+                            % step["batch"])
+        fault = batch["faults"][0]
+        offset = number(step["offset"])
+        if offset < 2:
+            raise CaseError("abort_after_error offset %d is below 2" % offset)
+        self.script.add("abort_after_error", fault.kind, "%x" % fault.low, "%x" % fault.high,
+                        offset, self.max_wait())
+        batch["abort"] = sm.ABORT_AFTER_ERROR
+
     def step_reset(self, step):
         length = number(step.get("length", 3))
         if "batch" in step:
@@ -683,6 +698,8 @@ class SubgraphCaseBuilder:
                       int(outcome.status_written))
                 if batch["faults"] or batch.get("abort"):
                     s.add("quiet_check")
+                if step.get("stop_counts") and outcome.status_written:
+                    s.add("stop_counts", "%x" % batch["slot"])
             if outcome.status_written:
                 s.add("batch_cycles", label, "%x" % batch["slot"])
             self.manifest["tbcount_labels"].append(label)
@@ -794,6 +811,8 @@ class SubgraphCaseBuilder:
                 self.step_wait(step)
             elif op == "abort":
                 self.step_abort(step)
+            elif op == "abort_after_error":
+                self.step_abort_after_error(step)
             elif op == "reset":
                 self.step_reset(step)
             elif op == "clear_error":
@@ -884,7 +903,7 @@ class Resolver(SubgraphCaseBuilder):
             raise CaseError("no line of %s is read in hop %d alone" % (array, hop))
         return middle(candidates)[1] - floor_beat(base)
 
-    def write_burst(self, batch, array):
+    def write_burst(self, batch, array, which="middle"):
         desc = batch["desc"]
         dry = batch["dry"]
         for name, hop, address, data in sm.output_arrays(desc, dry):
@@ -893,7 +912,8 @@ class Resolver(SubgraphCaseBuilder):
                 bursts = (len(data) + sm.BURST - 1) // sm.BURST
                 if bursts == 0:
                     raise CaseError("array %s is empty" % array)
-                return (bursts - 1) // 2 * sm.BURST
+                index = {"first": 0, "middle": (bursts - 1) // 2, "last": bursts - 1}[which]
+                return index * sm.BURST
         raise CaseError("no output array %s" % array)
 
     def frontier_vertex(self, batch, hop):
@@ -978,7 +998,8 @@ def resolve_case(name, entry):
             if fault["kind"] == "rd" and array in INPUT_ARRAYS:
                 fault["offset"] = resolver.read_line(batch, array, number(fault.pop("hop")))
             elif fault["kind"] == "wr" and array not in ("status",):
-                fault["offset"] = resolver.write_burst(batch, array)
+                fault["offset"] = resolver.write_burst(batch, array,
+                                                       fault.pop("burst", "middle"))
             fault.setdefault("length", BEAT)
             spec.setdefault("faults", []).append(fault)
         unknown = set(plan) - {"vertex_capacity", "edge_capacity", "faults", "bad_row_ptr",
