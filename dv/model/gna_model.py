@@ -1012,6 +1012,10 @@ class GnaModel:
         # biases) may leave its first tile partly written. After a write error, tiles before
         # the failing row are complete, and from its tile on nothing is compared. Passes
         # before the failing one are complete, later passes never run.
+        # A tile counts once every row and bitmap beat of it has been transferred on W, and a
+        # tile with a failing beat never counts. After a write error the count is therefore
+        # the tiles before the failing one, when no later tile of the pass could have been
+        # written before the error response.
         error = min(errors, key=lambda e: (e["pass"], e["tile"] if e["tile"] is not None else 0))
         outcome.code = error["code"]
         outcome.client = error["client"]
@@ -1020,14 +1024,16 @@ class GnaModel:
         first_pass = min(e["first_pass"] for e in errors)
 
         # How far the array got before the stop is left to timing, so count every tile it
-        # may have started. An aggregation error keeps its tile and the later ones from the
-        # combination engine.
+        # may have started, with its MAC cycles. An aggregation error keeps its tile and the
+        # later ones from the combination engine.
         stop_tiles = error["tile"] if error["stage"] == "agg" else None
         outcome.array_tiles = sum(array_tiles(desc, cfg, stop_tiles if cfg.index == error_pass
                                               else None)
                                   for cfg in passes if cfg.index <= error_pass)
+        outcome.mac_cycles = desc.d_in * outcome.array_tiles
         outcome.array_exact = False
         tiles_known = True
+        tiles_written = 0
         for cfg, _, _, out in results:
             p = cfg.index
             if p < first_pass:
@@ -1050,9 +1056,10 @@ class GnaModel:
             elif stage == "write":
                 self._write_pass(cfg, out, range(tile))
                 self._write_pass(cfg, out, range(tile, cfg.tiles), forget=True)
-                tiles_known = False
+                tiles_known = tiles_known and tile == cfg.tiles - 1 and first_pass == error_pass
+                tiles_written = tile
         outcome.tiles = (sum(cfg.tiles for cfg in passes if cfg.index < error_pass)
-                         if tiles_known else None)
+                         + tiles_written if tiles_known else None)
         if reset is not None:
             outcome.status_written = False
             self.memory.forget(desc_addr + STATUS_OFFSET, STATUS_BYTES)

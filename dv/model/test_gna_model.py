@@ -482,6 +482,16 @@ def check_fault_rules():
     assert (outcome.code, outcome.client, outcome.address) == (3, 4, beat)
     assert [rows_state(memory, t) for t in range(3)] == [{"complete"}, {"unknown"}, {"unknown"}]
     assert (outcome.array_tiles, outcome.array_exact) == (10, False)
+    assert outcome.tiles is None
+
+    # Write error on a row of the last tile: the tiles before it count, the failing one not
+    memory = builder.memory.copy()
+    beat = first("out_row", 2, "writes")
+    outcome = gm.GnaModel(memory).run(addr, slot, [gm.Fault("wr", beat, beat, 2)])
+    assert (outcome.code, outcome.client, outcome.address, outcome.tiles) == (3, 4, beat, 2)
+    assert [rows_state(memory, t) for t in range(3)] == [{"complete"}, {"complete"},
+                                                         {"unknown"}]
+    assert memory.read_u32(addr + 0xE4) == 2
 
     # Status write error: outputs complete, no record
     memory = builder.memory.copy()
@@ -529,8 +539,9 @@ def check_fault_rules():
         except gm.Unpredictable:
             continue
         raise AssertionError("fault %#x..%#x was not refused" % (fault.low, fault.high))
-    print("faults: unchanged, complete and unknown tiles follow the error rules, "
-          "a read error wins over a write error of the same cycle")
+    print("faults: unchanged, complete and unknown tiles follow the error rules, a tile "
+          "with a failing write is not counted, a read error wins over a write error of the "
+          "same cycle")
 
 
 def check_array_tiles():
@@ -561,6 +572,7 @@ def check_array_tiles():
             for during in (gm.PASS_TRANSFORM, gm.PASS_AGGREGATE):
                 outcome = gm.GnaModel(builder.memory.copy()).run(addr, slot, abort=during)
                 assert (outcome.array_tiles, outcome.array_exact) == (tiles, False)
+                assert outcome.mac_cycles == d_in * tiles
     print("array tiles: vertex groups times column blocks, partial ones whole, the "
           "transform pass only")
 
