@@ -15,6 +15,7 @@ module gna_tb;
   localparam logic [ApbAddrWidth-1:0] CtrlOffset = 12'h004;
   localparam int unsigned ClearCountersBit = 3;
   localparam logic [ApbDataWidth-1:0] CtrlEnableAbort = 32'h3;
+  localparam logic [ApbAddrWidth-1:0] TilesOffset = 12'h138;
   localparam int unsigned MaxLatency = 1_000_000;
 
   logic clk;
@@ -581,6 +582,168 @@ module gna_tb;
     u_apb.write(CtrlOffset, CtrlEnableAbort);
   endtask
 
+  // ABORT at a set offset from an event at the ports. The event is a read error beat
+  // (RVALID and RREADY), a write error response (BVALID and BREADY) or the first write beat
+  // of a burst at a given address (WVALID and WREADY), and the offset counts from the cycle
+  // of that transfer to the first cycle of the write's access phase (PSEL and PENABLE).
+  localparam int unsigned TriggerReadError = 0;
+  localparam int unsigned TriggerWriteError = 1;
+  localparam int unsigned TriggerWriteBeat = 2;
+  localparam longint unsigned TriggerMinOffset = 2;
+  bit trigger_armed;
+  bit trigger_fired;
+  bit trigger_written;
+  int unsigned trigger_kind;
+  logic [AddrWidth-1:0] trigger_address;
+  longint unsigned trigger_offset;
+  longint unsigned trigger_cycle;
+  bit access_armed;
+  bit access_seen;
+  longint unsigned access_cycle;
+
+  // Addresses of the write beats, from the write addresses in order
+  logic [AddrWidth-1:0] write_next[$];
+  int unsigned write_left[$];
+
+  // Write beats of a watched tile, by beat address
+  bit tile_armed;
+  bit tile_seen[logic [AddrWidth-1:0]];
+  logic [AddrWidth-1:0] tile_status;
+  int unsigned tile_complete_count;
+  int unsigned tile_stopped_count;
+  bit tile_need_stop;
+
+  initial begin
+    trigger_armed = 1'b0;
+    trigger_fired = 1'b0;
+    trigger_written = 1'b0;
+    access_armed = 1'b0;
+    access_seen = 1'b0;
+    tile_armed = 1'b0;
+  end
+
+  // Wait out the offset, then write ABORT with its setup phase after the edge woken on
+  task automatic trigger_write(longint unsigned offset);
+    for (longint unsigned i = TriggerMinOffset; i < offset; i++) @(posedge clk);
+    u_apb.write_at_edge(CtrlOffset, CtrlEnableAbort);
+    trigger_written = 1'b1;
+  endtask
+
+  // The queues change in place within the cycle, so the blocking updates are meant.
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    logic [AddrWidth-1:0] address;
+    bit beat;
+    bit event_now;
+    beat = 1'b0;
+    if (rst_ni !== 1'b1) begin
+      write_next.delete();
+      write_left.delete();
+    end else begin
+      // Follow the write address, then take the beat of this cycle
+      if (awvalid === 1'b1 && awready === 1'b1) begin
+        write_next.push_back(awaddr & ~AddrWidth'(BeatBytes - 1));
+        write_left.push_back(int'(awlen) + 1);
+      end
+      if (wvalid === 1'b1 && wready === 1'b1) begin
+        if (write_next.size() == 0) begin
+          tb_error($sformatf("write beat at cycle %0d without a write address", cycles));
+        end else begin
+          beat = 1'b1;
+          address = write_next[0];
+          write_next[0] += AddrWidth'(BeatBytes);
+          write_left[0]--;
+          if (write_left[0] == 0) begin
+            void'(write_next.pop_front());
+            void'(write_left.pop_front());
+          end
+          if (tile_armed && tile_seen.exists(address)) tile_seen[address] = 1'b1;
+        end
+      end
+    end
+
+    // Start the ABORT write on the armed event
+    case (trigger_kind)
+      TriggerReadError: event_now = rvalid === 1'b1 && rready === 1'b1 && rresp[1] === 1'b1;
+      TriggerWriteError: event_now = bvalid === 1'b1 && bready === 1'b1 && bresp[1] === 1'b1;
+      default: event_now = beat && address == trigger_address;
+    endcase
+    if (trigger_armed && !trigger_fired && event_now) begin
+      trigger_fired = 1'b1;
+      trigger_cycle = cycles;
+      access_seen = 1'b0;
+      access_armed = 1'b1;
+      fork
+        trigger_write(trigger_offset);
+      join_none
+    end
+
+    // First cycle of the ABORT write's access phase
+    if (access_armed && !access_seen && psel === 1'b1 && penable === 1'b1 && pwrite === 1'b1 &&
+        paddr == CtrlOffset && pwdata[1] === 1'b1) begin
+      access_seen  = 1'b1;
+      access_cycle = cycles;
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  // Arm the event, wait for the ABORT write and check its offset at the ports
+  task automatic abort_at(input int unsigned kind, input logic [AddrWidth-1:0] address,
+                          input longint unsigned offset, longint unsigned timeout,
+                          output bit seen);
+    longint unsigned start;
+    start = cycles;
+    trigger_kind = kind;
+    trigger_address = address;
+    trigger_offset = offset;
+    trigger_fired = 1'b0;
+    trigger_written = 1'b0;
+    trigger_armed = 1'b1;
+    while (!trigger_fired && cycles - start < timeout) @(posedge clk);
+    trigger_armed = 1'b0;
+    seen = trigger_fired;
+    if (!seen) return;
+    while (!trigger_written) @(posedge clk);
+    access_armed = 1'b0;
+    if (!access_seen)
+      tb_error($sformatf("abort_at: no access phase of the ABORT write after cycle %0d",
+                         trigger_cycle));
+    else if (access_cycle - trigger_cycle != offset)
+      tb_error($sformatf(
+               "abort_at: event at cycle %0d, access phase at cycle %0d, %0d apart, expected %0d",
+               trigger_cycle, access_cycle, access_cycle - trigger_cycle, offset));
+    else
+      $display("TB event at cycle %0d, ABORT access phase at cycle %0d, offset %0d",
+               trigger_cycle, access_cycle, offset);
+  endtask
+
+  // Tile count in a status record and in TILES, from the write beats seen at the ports. A
+  // tile counts only once every one of its beats has been transferred on W.
+  task automatic tile_check();
+    int unsigned missing;
+    int unsigned expected;
+    logic [31:0] word;
+    logic [ApbDataWidth-1:0] data;
+    tb_beat_t status_beat;
+    missing = 0;
+    foreach (tile_seen[address]) if (!tile_seen[address]) missing++;
+    expected = (missing == 0) ? tile_complete_count : tile_stopped_count;
+    status_beat = u_mem.memory.read_beat(longint'(tile_status) >> 6);
+    word = status_beat[8*int'(tile_status[5:0])+:32];
+    $display("TB watched tile: %0d of %0d beats written, %0d tiles expected", tile_seen.num() -
+             missing, tile_seen.num(), expected);
+    if (tile_need_stop && missing == 0)
+      script_error("tile_check: every beat of the watched tile was written before the stop");
+    if (word !== expected)
+      script_error($sformatf("tile_check: status record at 0x%010h counts %0d tiles, expected %0d",
+                             tile_status, word, expected));
+    u_apb.read(TilesOffset, data);
+    if (data !== expected)
+      script_error($sformatf("tile_check: TILES reads %0d, expected %0d", data, expected));
+    tile_armed = 1'b0;
+    tile_seen.delete();
+  endtask
+
   // Reset asserted in the access phase of an APB read, which then waits for pready
   task automatic reset_during_access(input logic [ApbAddrWidth-1:0] offset, int unsigned length);
     logic [ApbDataWidth-1:0] unused_data;
@@ -636,6 +799,10 @@ module gna_tb;
       "irq_level", "axi_pair_errors", "check_pairs", "irq_rises", "slow_reads_left": format = "d";
       "slow_read": format = "hhd";
       "abort_after_error": format = "dd";
+      "abort_at": format = "shdd";
+      "tile_watch": format = "hddd";
+      "tile_beat": format = "h";
+      "tile_check": format = "";
       "abort_after_read": format = "hhdd";
       "axi_rd_latency", "axi_wr_latency": format = "dd";
       "axi_stall": format = "ddddd";
@@ -915,6 +1082,55 @@ module gna_tb;
         if (!matched)
           script_error($sformatf("abort_after_error: no error response within %0d cycles",
                                  number[2]));
+      end
+
+      "abort_at": begin
+        int unsigned kind;
+        case (words[1])
+          "read_error": kind = TriggerReadError;
+          "write_error": kind = TriggerWriteError;
+          "write_beat": kind = TriggerWriteBeat;
+          default: begin
+            script_error($sformatf("abort_at: unknown event '%s'", words[1]));
+            return;
+          end
+        endcase
+        if (number[3] < TriggerMinOffset || number[3] > 64'(MaxLatency) || number[4] == 0) begin
+          script_error("abort_at needs an offset of 2 to 1000000 and a time-out");
+          return;
+        end
+        abort_at(kind, AddrWidth'(number[2]), number[3], number[4], matched);
+        if (!matched)
+          script_error($sformatf("abort_at: no %s within %0d cycles", words[1], number[4]));
+      end
+
+      "tile_watch": begin
+        if (number[4] > 1) begin
+          script_error("tile_watch takes 0 or 1 for the demand of a stop inside the tile");
+          return;
+        end
+        tile_seen.delete();
+        tile_status = AddrWidth'(number[1]);
+        tile_complete_count = int'(number[2]);
+        tile_stopped_count = int'(number[3]);
+        tile_need_stop = number[4][0];
+        tile_armed = 1'b1;
+      end
+
+      "tile_beat": begin
+        if (!tile_armed || number[1][5:0] != 0) begin
+          script_error("tile_beat needs a tile_watch and a beat address");
+          return;
+        end
+        tile_seen[AddrWidth'(number[1])] = 1'b0;
+      end
+
+      "tile_check": begin
+        if (!tile_armed || tile_seen.num() == 0) begin
+          script_error("tile_check needs a tile_watch with beats");
+          return;
+        end
+        tile_check();
       end
 
       "irq_rises": begin

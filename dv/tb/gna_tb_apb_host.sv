@@ -40,16 +40,17 @@ module gna_tb_apb_host
     return offset >= 12'h100 && offset <= LastCounter;
   endfunction
 
-  // Run one transfer and check its completion
+  // Run one transfer and check its completion. With at_edge set the caller has just
+  // woken on a clock edge, and the setup phase starts in the cycle that follows it.
   task automatic transfer(input bit write, input logic [ApbAddrWidth-1:0] offset,
                           input logic [ApbDataWidth-1:0] wdata,
-                          output logic [ApbDataWidth-1:0] rdata);
+                          output logic [ApbDataWidth-1:0] rdata, input bit at_edge = 1'b0);
     int unsigned waits;
     string kind;
     kind = write ? "write" : "read";
 
     // Drive the setup phase
-    @(posedge clk_i);
+    if (!at_edge) @(posedge clk_i);
     psel_o <= 1'b1;
     penable_o <= 1'b0;
     pwrite_o <= write;
@@ -81,6 +82,14 @@ module gna_tb_apb_host
   task automatic write(input logic [ApbAddrWidth-1:0] offset, input logic [ApbDataWidth-1:0] data);
     logic [ApbDataWidth-1:0] unused_rdata;
     transfer(1'b1, offset, data, unused_rdata);
+  endtask
+
+  // Write with the setup phase in the cycle after the edge the caller woke on, so that the
+  // access phase comes two cycles after the cycle that edge ends
+  task automatic write_at_edge(input logic [ApbAddrWidth-1:0] offset,
+                               input logic [ApbDataWidth-1:0] data);
+    logic [ApbDataWidth-1:0] unused_rdata;
+    transfer(1'b1, offset, data, unused_rdata, 1'b1);
   endtask
 
   task automatic read(input logic [ApbAddrWidth-1:0] offset, output logic [ApbDataWidth-1:0] data);
