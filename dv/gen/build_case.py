@@ -520,6 +520,8 @@ class CaseBuilder:
                 s.comment("ABORT %d cycles after the first error response, a later error" %
                           step.get("delay", 0))
                 s.add("abort_after_error", step.get("delay", 0), 10 * job["estimate"])
+            elif op == "abort_at":
+                self.step_abort_at(step, state)
             elif op == "slow_read":
                 self.step_slow_read(step)
             elif op == "ctrl":
@@ -584,7 +586,7 @@ class CaseBuilder:
             label = step.get("label", "b%d" % len(self.batches))
             state["batch"] = {"label": label, "jobs": [], "outcomes": [], "clean": True,
                               "array_tiles": 0, "array_exact": True, "mac_cycles": 0,
-                              "tiles": 0, "timeout": 0}
+                              "tiles": 0, "tiles_known": True, "timeout": 0}
             s.comment("batch %s" % label)
             self.count_weight_range(label, planned)
             enable = CTRL_ENABLE if step.get("enable", True) else 0
@@ -626,6 +628,17 @@ class CaseBuilder:
         self.script.add("count_range", "%010x" % low, "%010x" % (low + size))
         self.weight_ranges[label] = {"low": low, "beats": size // 64}
 
+    @staticmethod
+    def row_beat(cfg, array, vertex):
+        """First beat of the output row, or the bitmap beat, of a vertex in a pass."""
+        if not cfg.first <= vertex < cfg.first + cfg.count:
+            raise CaseError("vertex %d is outside the pass" % vertex)
+        if array == "out_row":
+            return cfg.out_addr + vertex * cfg.out_stride
+        if array == "out_bitmap" and cfg.out_bitmap_addr is not None:
+            return gm.floor_beat(cfg.out_bitmap_addr + 8 * vertex)
+        raise CaseError("no row beat of %s for vertex %d" % (array, vertex))
+
     def resolve_faults(self, name, slot, addr, state):
         specs = self.jobs[name]["spec"].get("faults", [])
         if not specs:
@@ -664,6 +677,12 @@ class CaseBuilder:
                        and (pass_index is None or a.pass_index == pass_index)
                        for a in accesses):
                     candidates.append(beat)
+            if "vertex" in spec:
+                beat = self.row_beat(passes[pass_index or 0], array, spec["vertex"])
+                if beat not in candidates:
+                    raise CaseError("row %d of %s cannot carry a fault of job %s" % (
+                        spec["vertex"], array, name))
+                candidates = [beat]
             if "page_at" in spec:
                 beat = self.page_beat(name, array, spec["page_at"])
                 if beat not in candidates:
@@ -708,6 +727,10 @@ class CaseBuilder:
             batch["array_tiles"] += outcome.array_tiles
             batch["array_exact"] = batch["array_exact"] and outcome.array_exact
             batch["mac_cycles"] += outcome.mac_cycles
+            if outcome.tiles is None:
+                batch["tiles_known"] = False
+            else:
+                batch["tiles"] += outcome.tiles
             if outcome.error:
                 state["halted"] = True
                 state["irq"] |= 2
@@ -717,7 +740,6 @@ class CaseBuilder:
             else:
                 state["irq"] |= 1
                 self.track_irq(state)
-                batch["tiles"] += outcome.tiles
             if single or abort is not None or reset is not None:
                 break
         return outcomes
@@ -770,11 +792,14 @@ class CaseBuilder:
         self.tbcount_labels.append(label + ".end")
         if batch["clean"]:
             s.apb_read(0x134, len(batch["outcomes"]))
+        if batch["tiles_known"]:
             s.apb_read(0x138, batch["tiles"])
         expect = "mem_expect_%d.hex" % len(self.expect_files)
         write_expect_image(self.memory, os.path.join(self.outdir, expect))
         self.expect_files.append(expect)
         s.add("check", expect)
+        if batch.pop("tile_watch", False):
+            s.add("tile_check")
         if getattr(self, "quiet_armed", False):
             s.add("quiet_check")
             self.quiet_armed = False
@@ -986,6 +1011,51 @@ class CaseBuilder:
         self.memory.write(outcome.desc_addr + 0xE4,
                           np.asarray([tiles], dtype="<u4").view(np.uint8))
 
+    def step_abort_at(self, step, state):
+        """ABORT with its access phase a set number of cycles after an event at the ports: a
+        read error beat, a write error response, or the first write beat of an output row.
+        After an error the abort is a later error of the job. Before the first write beat of
+        a row, the abort stops the job, and the testbench watches the beats of that row's
+        tile, which must be the last of its pass, to tell the tile count that the status
+        record and TILES must give."""
+        s = self.script
+        name, _, desc_addr = state["pending"][0]
+        job = self.jobs[name]
+        event = step["event"]
+        offset = step["offset"]
+        address = 0
+        if event == "write_beat":
+            if state["batch"]["outcomes"]:
+                raise CaseError("abort_at a write beat needs the job first in its batch")
+            during = PASS_CODES[step.get("pass", "main")]
+            passes = gm.build_passes(self.model.fetch(desc_addr))
+            cfg = [c for c in passes if c.kind == during][0]
+            vertex = step["row"]
+            address = self.row_beat(cfg, "out_row", vertex)
+            tile = cfg.tile_of(vertex)
+            if tile != cfg.tiles - 1:
+                raise CaseError("row %d is not in the last tile of its pass" % vertex)
+            before = sum(c.tiles for c in passes if c.index < cfg.index) + tile
+            s.comment("watch the beats of tile %d of the %s pass" % (tile, step.get("pass",
+                                                                                 "main")))
+            s.add("tile_watch", "%010x" % (desc_addr + 0xE4), before + 1, before,
+                  int(step.get("stop_inside", True)))
+            low, high = cfg.tile_range(tile)
+            beats = set()
+            for v in range(low, high):
+                for position in range(0, cfg.out_features, gm.BEAT):
+                    beats.add(cfg.out_addr + v * cfg.out_stride + position)
+                if cfg.out_bitmap_addr is not None:
+                    beats.add(gm.floor_beat(cfg.out_bitmap_addr + 8 * v))
+            for beat in sorted(beats):
+                s.add("tile_beat", "%010x" % beat)
+            state["batch"]["tile_watch"] = True
+        s.comment("ABORT access phase %d cycles after the %s%s" % (
+            offset, event.replace("_", " "), " of row %d" % step["row"] if "row" in step else ""))
+        s.add("abort_at", event, "%010x" % address, offset, 10 * job["estimate"])
+        if event == "write_beat":
+            self.run_pending(state, abort=during)
+
     def step_slow_read(self, step):
         """Hold the next read burst that covers one beat of an array for a long latency."""
         if "page_at" in step:
@@ -1060,7 +1130,7 @@ class CaseBuilder:
             state["batch"] = {"label": label, "jobs": [p[0] for p in state["pending"]],
                               "outcomes": [], "clean": True, "array_tiles": 0,
                               "array_exact": True, "mac_cycles": 0, "tiles": 0,
-                              "timeout": sum(self.jobs[p[0]]["estimate"]
+                              "tiles_known": True, "timeout": sum(self.jobs[p[0]]["estimate"]
                                              for p in state["pending"])}
             # Clear the counters while the ring is still halted, so no traffic is missed
             s.apb_write(REG["CTRL"], CTRL_ENABLE | CTRL_CLEAR_COUNTERS)
