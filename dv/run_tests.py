@@ -202,27 +202,38 @@ def evaluate_target(target, perf, manifest, counts):
 
 
 def array_enable(batch, perf):
-    """Return (met, text) for the array-enable limit of a batch, MAC_CYCLES plus 64 for
-    each 32x32 tile that the model counts. A batch with a stopped job gets the most tiles
-    that the job may have started."""
+    """Return (met, text, problems) for the array-enable limit of a batch, the model's MAC
+    cycles plus 64 for each 32x32 tile that the model counts. MAC_CYCLES must equal the
+    model's count when every job of the batch ran in full. A batch with a stopped job gets
+    the most tiles that the job may have started and their MAC cycles, the largest count
+    the model allows, and MAC_CYCLES must not exceed it."""
     label = batch["label"]
     array = perf.get(label + ".ARRAY_CYCLES")
     mac = perf.get(label + ".MAC_CYCLES")
     if array is None or mac is None:
         raise KeyError("missing PERF lines for %s" % label)
     tiles = batch["array_tiles"]
-    limit = mac + 64 * tiles
+    model_mac = batch["mac_cycles"]
+    limit = model_mac + 64 * tiles
     count = "%d tile%s" % (tiles, "" if tiles == 1 else "s")
+    problems = []
     if batch["array_exact"]:
-        count += " (D_IN x tiles %d)" % batch["mac_cycles"]
+        count += ", model MAC cycles %d (D_IN x tiles)" % model_mac
+        if mac != model_mac:
+            problems.append("MAC_CYCLES of %s is %d, the model counts %d" % (label, mac,
+                                                                            model_mac))
     else:
-        count = "at most %s (a job stopped)" % count
+        count = "at most %s and %d MAC cycles, the model's largest count (a job stopped)" % (
+            count, model_mac)
+        if mac > model_mac:
+            problems.append("MAC_CYCLES of %s is %d, above the model's largest count %d" % (
+                label, mac, model_mac))
     met = array <= limit
     text = "array enable of %s: ARRAY_CYCLES %d, MAC_CYCLES %d, %s, limit %d" % (
         label, array, mac, count, limit)
     if not met:
         text += ", %d over" % (array - limit)
-    return met, text
+    return met, text, problems
 
 
 def cross_check(batch, perf, counts_by_label):
@@ -265,6 +276,36 @@ def cross_check(batch, perf, counts_by_label):
         if counter(name) > delta["cycles"]:
             problems.append("%s %s %d above %d elapsed cycles" % (label, name, counter(name),
                                                                    delta["cycles"]))
+    return problems
+
+
+def batch_checks(manifest, perf, counts_by_label, passed, notes):
+    """Counter checks and the array-enable limit of every batch; returns the problems."""
+    problems = []
+    for batch in manifest["batches"]:
+        label = batch["label"]
+        if batch.get("reset"):
+            notes.append("array enable of %s not checked: the block reset clears the "
+                         "counters" % label)
+            continue
+        agg = perf.get(label + ".AGG_CYCLES")
+        comb = perf.get(label + ".COMB_CYCLES")
+        if agg is None or comb is None:
+            if passed:
+                problems.append("missing PERF lines for %s" % label)
+            continue
+        notes.append("%s: aggregation %d cycles, combination %d cycles" % (label, agg, comb))
+        if batch["clean"] and passed:
+            problems += cross_check(batch, perf, counts_by_label)
+        try:
+            met, text, mac_problems = array_enable(batch, perf)
+        except KeyError as error:
+            problems.append("array enable of %s cannot be computed: %s" % (label, error))
+            continue
+        notes.append("%s: %s" % ("limit met" if met else "LIMIT EXCEEDED", text))
+        problems += mac_problems
+        if not met:
+            problems.append("limit exceeded: %s" % text)
     return problems
 
 
@@ -355,30 +396,7 @@ def run_case(name, case, args):
     counts_by_label = dict(zip(labels, counts))
     if passed and len(counts) != len(labels):
         problems.append("expected %d TBCOUNT groups, found %d" % (len(labels), len(counts)))
-    for batch in manifest["batches"]:
-        label = batch["label"]
-        if batch.get("reset"):
-            result["notes"].append("array enable of %s not checked: the block reset clears "
-                                   "the counters" % label)
-            continue
-        agg = perf.get(label + ".AGG_CYCLES")
-        comb = perf.get(label + ".COMB_CYCLES")
-        if agg is None or comb is None:
-            if passed:
-                problems.append("missing PERF lines for %s" % label)
-            continue
-        result["notes"].append("%s: aggregation %d cycles, combination %d cycles" % (
-            label, agg, comb))
-        if batch["clean"] and passed:
-            problems += cross_check(batch, perf, counts_by_label)
-        try:
-            met, text = array_enable(batch, perf)
-        except KeyError as error:
-            problems.append("array enable of %s cannot be computed: %s" % (label, error))
-            continue
-        result["notes"].append("%s: %s" % ("limit met" if met else "LIMIT EXCEEDED", text))
-        if not met:
-            problems.append("limit exceeded: %s" % text)
+    problems += batch_checks(manifest, perf, counts_by_label, passed, result["notes"])
     for target in manifest["targets"]:
         try:
             met, text = evaluate_target(target, perf, manifest, counts_by_label)
