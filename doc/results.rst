@@ -39,7 +39,9 @@ leaves the weight client one read ID, and there WEIGHT_WAIT must count the
 array's waits, which it does (3.8 times the MAC cycles in both).
 
 The array-enable limit is checked after every batch of every case, not only in
-the performance runs, against the reference model's count of 32x32 tiles. While
+the performance runs. The limit is the reference model's MAC cycles plus 64 for
+each 32x32 tile that the model counts, and MAC_CYCLES must equal the model's
+count in every batch whose jobs ran in full. While
 the array waits for a weight row in the middle of a vertex group, the whole
 array holds and is not enabled, so the runs whose weight reads are throttled
 (``weights_stall``, ``weights_throttled``, the second batch of each

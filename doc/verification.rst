@@ -34,6 +34,15 @@ Testbench
 * knobs that write ABORT a set number of cycles after the first read of an
   address range is issued or after the first error response, and that hold the
   next read burst touching a chosen beat for a fixed latency;
+* an exact ABORT knob, whose access phase (PSEL and PENABLE high) comes a set
+  number of cycles, 2 or more, after the cycle in which a read error beat, a
+  write error response or the first write beat of a chosen burst is
+  transferred. The bench measures the offset at the ports and fails the run
+  when it differs;
+* a tile watch that follows every row and bitmap beat of one tile on the W
+  channel and then checks the status record's tile count and TILES. The tile
+  must count only if every beat of it was transferred, and a case can demand
+  that the stop came before the last of them;
 * checks, switched on by a case, that no new address other than the status
   record follows a job's error or abort, that no read or write is open when a
   status record is issued, and that irq_o rose as often as the model predicts;
@@ -98,14 +107,26 @@ Array enable
 
 The test runner checks the array-enable limit after every batch of jobs, because
 the counters are cleared when a batch starts and read when it ends. A case fails
-when ARRAY_CYCLES exceeds MAC_CYCLES plus 64 for each 32x32 tile that the
-reference model counts, a tile being one vertex group of up to 32 rows in one
+when ARRAY_CYCLES exceeds the reference model's MAC cycles (D_IN for each tile)
+plus 64 for each 32x32 tile that the model counts, a tile being one vertex group of up to 32 rows in one
 column block of a main or transform pass, partial ones included (the aggregate
 pass of a combine-first job bypasses the array, and the TILES counter counts
 whole output rows instead). For a job stopped by an error or abort the count
 includes every tile that the array may have started, which after an aggregation
-error leaves out the failing tile and those after it, and a batch ended by a
-block reset is not checked because the reset clears the counters.
+error leaves out the failing tile and those after it, and the MAC cycles are
+the largest that the model allows for these tiles. A batch ended by a block
+reset is not checked because the reset clears the counters.
+
+The runner also compares MAC_CYCLES with the model's count. It fails a case when
+they differ in a batch whose jobs all ran in full, and when MAC_CYCLES is above
+the model's largest count in a batch with a stopped job. A fault that lengthens
+the MAC counter together with the array's enable therefore fails.
+
+The model counts a tile in the status record and in TILES once every output row
+and bitmap beat of it has been transferred on the W channel, and never counts a
+tile with a failing write. After a write error in the last tile of a pass it
+therefore predicts the tiles before the failing one, and TILES is checked after
+every batch whose tile counts the model knows, stopped or not.
 
 Unit testbenches
 ----------------
@@ -318,6 +339,17 @@ alone, so the case fails on any other problem.
    * - Errors at the edges of a pass, and no address after the stop
      - ``ctrl_error_edges``, ``ctrl_stop_writes``, ``ctrl_stop_write_error``,
        ``ctrl_stop_reads``
+   * - ABORT 2 to 8 cycles after an error response, the offset measured at the
+       ports
+     - ``ctrl_abort_read_error_t2``, ``ctrl_abort_read_error_sweep`` (the first
+       row-pointer line, read latency 150 to 200), ``ctrl_abort_write_error_sweep``
+       (the first output row)
+   * - Tile count of a job stopped inside its last tile
+     - ``stop_tile_write_error``, ``stop_tile_write_error_bitmap``,
+       ``stop_tile_write_error_combine_first`` (a write error on one of rows 20
+       to 27 of a one-tile job, in either pass), ``stop_tile_abort``,
+       ``stop_tile_abort_combine_first`` (an ABORT a few cycles after the first
+       write beat of row 20 or 21, under the tile watch)
    * - Jobs back to back, tiny jobs and idle gaps
      - ``ctrl_ring_back_to_back``, ``ctrl_tiny_jobs``, ``ctrl_idle_gaps``
    * - Interrupt mask and clear
@@ -337,8 +369,10 @@ alone, so the case fails on any other problem.
        intervals; ``dataset_*_full`` over the whole graphs in both orders
        (``make datasets``)
    * - Performance targets
-     - ``perf_lane_utilization``, ``perf_read_busy``, ``perf_feature_bytes``,
-       ``perf_array_enable`` (``make test`` and ``make perf``)
+     - ``perf_lane_utilization``, ``perf_read_busy``, ``perf_read_busy_100``
+       and ``perf_read_busy_250`` (read latency fixed at 100 and at 250),
+       ``perf_feature_bytes``, ``perf_array_enable`` (``make test`` and
+       ``make perf``)
    * - Weight wait at Citeseer's layer shape (d_in 3,712, d_out 64, read
        latency 100 to 250)
      - ``perf_weight_stream_citeseer`` (``make test`` and ``make perf``)
