@@ -592,10 +592,9 @@ module gna_tb;
   localparam longint unsigned TriggerMinOffset = 2;
   bit trigger_armed;
   bit trigger_fired;
-  bit trigger_written;
+  event trigger_event;
   int unsigned trigger_kind;
   logic [AddrWidth-1:0] trigger_address;
-  longint unsigned trigger_offset;
   longint unsigned trigger_cycle;
   bit access_armed;
   bit access_seen;
@@ -616,18 +615,10 @@ module gna_tb;
   initial begin
     trigger_armed = 1'b0;
     trigger_fired = 1'b0;
-    trigger_written = 1'b0;
     access_armed = 1'b0;
     access_seen = 1'b0;
     tile_armed = 1'b0;
   end
-
-  // Wait out the offset, then write ABORT with its setup phase after the edge woken on
-  task automatic trigger_write(longint unsigned offset);
-    for (longint unsigned i = TriggerMinOffset; i < offset; i++) @(posedge clk);
-    u_apb.write_at_edge(CtrlOffset, CtrlEnableAbort);
-    trigger_written = 1'b1;
-  endtask
 
   // The queues change in place within the cycle, so the blocking updates are meant.
   /* verilator lint_off BLKSEQ */
@@ -662,7 +653,7 @@ module gna_tb;
       end
     end
 
-    // Start the ABORT write on the armed event
+    // Wake the script at the edge that ends the event's cycle
     case (trigger_kind)
       TriggerReadError: event_now = rvalid === 1'b1 && rready === 1'b1 && rresp[1] === 1'b1;
       TriggerWriteError: event_now = bvalid === 1'b1 && bready === 1'b1 && bresp[1] === 1'b1;
@@ -673,9 +664,7 @@ module gna_tb;
       trigger_cycle = cycles;
       access_seen = 1'b0;
       access_armed = 1'b1;
-      fork
-        trigger_write(trigger_offset);
-      join_none
+      ->trigger_event;
     end
 
     // First cycle of the ABORT write's access phase
@@ -687,7 +676,9 @@ module gna_tb;
   end
   /* verilator lint_on BLKSEQ */
 
-  // Arm the event, wait for the ABORT write and check its offset at the ports
+  // Arm the event, write ABORT at the offset and check the offset at the ports. The script
+  // wakes on the event within the time step of the edge that ends the event's cycle, so a
+  // setup phase driven then falls in the next cycle.
   task automatic abort_at(input int unsigned kind, input logic [AddrWidth-1:0] address,
                           input longint unsigned offset, longint unsigned timeout,
                           output bit seen);
@@ -695,15 +686,17 @@ module gna_tb;
     start = cycles;
     trigger_kind = kind;
     trigger_address = address;
-    trigger_offset = offset;
     trigger_fired = 1'b0;
-    trigger_written = 1'b0;
     trigger_armed = 1'b1;
-    while (!trigger_fired && cycles - start < timeout) @(posedge clk);
+    while (!trigger_fired && cycles - start < timeout) @(trigger_event or posedge clk);
     trigger_armed = 1'b0;
     seen = trigger_fired;
     if (!seen) return;
-    while (!trigger_written) @(posedge clk);
+    for (longint unsigned i = TriggerMinOffset; i < offset; i++) @(posedge clk);
+    u_apb.write_at_edge(CtrlOffset, CtrlEnableAbort);
+
+    // Let the monitor take the access phase that ended at this edge
+    @(posedge clk);
     access_armed = 1'b0;
     if (!access_seen)
       tb_error($sformatf("abort_at: no access phase of the ABORT write after cycle %0d",
