@@ -631,8 +631,9 @@ module gna_tb;
       write_next.delete();
       write_left.delete();
     end else begin
-      // Follow the write address, then take the beat of this cycle
-      if (awvalid === 1'b1 && awready === 1'b1) begin
+      // Follow the write address from its first valid cycle, as its data may come before
+      // the address is taken, then take the beat of this cycle
+      if (awvalid === 1'b1 && !aw_waiting) begin
         write_next.push_back(awaddr & ~AddrWidth'(BeatBytes - 1));
         write_left.push_back(int'(awlen) + 1);
       end
