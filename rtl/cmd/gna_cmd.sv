@@ -192,6 +192,9 @@ module gna_cmd
   logic fetch_error;
   logic job_error;
   logic invalid_now;
+  logic abort_now;
+  logic abort_pending;
+  logic fetch_error_late;
 
   assign abortable = (state_q inside {ST_FETCH, ST_FETCH_WAIT, ST_CHECK, ST_DECIDE, ST_BIAS,
                                       ST_BIAS_WAIT, ST_START, ST_RUN});
@@ -201,6 +204,11 @@ module gna_cmd
   assign job_error = abortable
       && (ctrl.mem_err_valid || ctrl.edge_err_valid || abort_req || fetch_error);
   assign invalid_now = (state_q == ST_DECIDE) && desc_invalid;
+  assign abort_now = abortable && abort_req;
+
+  // Fail the fetch on a descriptor read error that was ahead of an abort
+  assign fetch_error_late = abort_pending && !(&beats_seen_q) && ctrl.mem_err_valid
+      && (ctrl.mem_err_client == CLIENT_DESC);
 
   // Bias beats for the aggregate pass
   logic [6:0] bias_remaining;
@@ -415,6 +423,9 @@ module gna_cmd
         run_count_q <= '0;
         state_q <= ST_DRAIN;
       end
+      if (fetch_error_late) begin
+        fetch_failed_q <= 1'b1;
+      end
     end
   end
 
@@ -451,18 +462,22 @@ module gna_cmd
     end
   end
 
-  // First error of a job, kept until cleared
+  // First error of a job, kept until cleared. An abort reaches the error
+  // registers through the delay of u_error, and memory errors are taken while
+  // it is on its way.
   logic err_seen;
+  logic err_seen_mem;
   logic [3:0] err_seen_code;
   logic [2:0] err_seen_client;
   addr_t err_seen_addr;
-
   always_comb begin
-    err_seen = busy;
+    err_seen = 1'b1;
+    err_seen_mem = 1'b0;
     err_seen_code = ERR_ABORT;
     err_seen_client = CLIENT_HOST;
     err_seen_addr = desc_addr_q;
-    if (ctrl.mem_err_valid && (abortable || status_posted)) begin
+    if (ctrl.mem_err_valid && (abortable || status_posted || abort_pending)) begin
+      err_seen_mem    = 1'b1;
       err_seen_code   = ctrl.mem_err_code;
       err_seen_client = ctrl.mem_err_client;
       err_seen_addr   = ctrl.mem_err_addr;
@@ -474,8 +489,8 @@ module gna_cmd
       err_seen_code   = ctrl.edge_err_code;
       err_seen_client = CLIENT_EDGE;
       err_seen_addr   = ctrl.edge_err_addr;
-    end else if (abortable && abort_req) begin
-      err_seen_code = ERR_ABORT;
+    end else if (abort_now) begin
+      err_seen = 1'b0;
     end else if (invalid_now) begin
       err_seen_code   = ERR_DESCRIPTOR;
       err_seen_client = CLIENT_CMD;
@@ -485,21 +500,25 @@ module gna_cmd
   end
 
   gna_cmd_error u_error (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .clear_i  (clear_error),
-      .capture_i(err_seen),
-      .code_i   (err_seen_code),
-      .client_i (err_seen_client),
-      .hop_i    (2'd0),
-      .addr_i   (err_seen_addr),
-      .index_i  (head),
-      .valid_o  (err_valid),
-      .code_o   (err_code),
-      .client_o (err_client),
-      .hop_o    (err_hop),
-      .addr_o   (err_addr),
-      .index_o  (err_index)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_error),
+      .capture_i      (err_seen),
+      .mem_error_i    (err_seen_mem),
+      .code_i         (err_seen_code),
+      .client_i       (err_seen_client),
+      .hop_i          (2'd0),
+      .addr_i         (err_seen_addr),
+      .index_i        (head),
+      .abort_i        (abort_now),
+      .abort_addr_i   (desc_addr_q),
+      .abort_pending_o(abort_pending),
+      .valid_o        (err_valid),
+      .code_o         (err_code),
+      .client_o       (err_client),
+      .hop_o          (err_hop),
+      .addr_o         (err_addr),
+      .index_o        (err_index)
   );
 
   // Interrupt

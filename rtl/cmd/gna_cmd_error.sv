@@ -2,17 +2,25 @@
 
 module gna_cmd_error
   import gna_pkg::*;
-(
+#(
+    parameter logic [3:0] AbortCode   = 4'(ERR_ABORT),
+    parameter logic [2:0] AbortClient = 3'(CLIENT_HOST)
+) (
     input  logic         clk_i,
     input  logic         rst_ni,
     input  logic         clear_i,
-    // An error is seen this cycle; only the first is kept
+    // An error other than an abort is seen this cycle; only the first is kept
     input  logic         capture_i,
+    input  logic         mem_error_i,
     input  logic  [ 3:0] code_i,
     input  logic  [ 2:0] client_i,
     input  logic  [ 1:0] hop_i,
     input  addr_t        addr_i,
     input  logic  [15:0] index_i,
+    // An ABORT acts this cycle
+    input  logic         abort_i,
+    input  addr_t        abort_addr_i,
+    output logic         abort_pending_o,
     output logic         valid_o,
     output logic  [ 3:0] code_o,
     output logic  [ 2:0] client_o,
@@ -28,6 +36,27 @@ module gna_cmd_error
   addr_t        addr_q;
   logic  [15:0] index_q;
 
+  // Hold the abort back by the latency of gna_mem's error reports, so that an
+  // error response taken at the AXI ports up to the ABORT's access phase still
+  // comes first. Only memory errors are taken in that time, since any other
+  // error that arrives then follows the stop.
+  logic [MemErrLatency-1:0] abort_trail_q;
+  logic abort_due;
+  logic abort_pending;
+  logic take;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      abort_trail_q <= '0;
+    end else begin
+      abort_trail_q <= (abort_trail_q << 1) | MemErrLatency'(abort_i && !valid_q);
+    end
+  end
+
+  assign abort_due = abort_trail_q[MemErrLatency-1];
+  assign abort_pending = |abort_trail_q;
+  assign take = capture_i && (mem_error_i || !abort_pending);
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin
       valid_q  <= 1'b0;
@@ -36,16 +65,24 @@ module gna_cmd_error
       hop_q    <= '0;
       addr_q   <= '0;
       index_q  <= '0;
-    end else if (!valid_q && capture_i) begin
+    end else if (!valid_q && take) begin
       valid_q  <= 1'b1;
       code_q   <= code_i;
       client_q <= client_i;
       hop_q    <= hop_i;
       addr_q   <= addr_i;
       index_q  <= index_i;
+    end else if (!valid_q && abort_due) begin
+      valid_q  <= 1'b1;
+      code_q   <= AbortCode;
+      client_q <= AbortClient;
+      hop_q    <= '0;
+      addr_q   <= abort_addr_i;
+      index_q  <= index_i;
     end
   end
 
+  assign abort_pending_o = abort_pending && !valid_q;
   assign valid_o  = valid_q;
   assign code_o   = code_q;
   assign client_o = client_q;

@@ -53,7 +53,9 @@ module gna_mem_checker
     input logic                                             m_axi_wlast_o,
     input logic                                             m_axi_wvalid_o,
     input logic                                             m_axi_wready_i,
-    input logic                                             m_axi_bready_o
+    input logic                                             m_axi_bready_o,
+    input logic                                             port_error,
+    input logic                                             err_report
 );
 
   localparam int unsigned PageLineWidth = 12 - $clog2(BeatBytes);
@@ -132,6 +134,12 @@ module gna_mem_checker
       ar_taken_id_q <= m_axi_arid_o;
     end
   end
+
+  // The command unit orders an abort against error responses by this latency
+  error_report_latency :
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
+      port_error |-> ##MemErrLatency err_report)
+  else $error("gna_mem: an error response not reported MemErrLatency cycles after the ports");
 
   // Read IDs, each written as one expression so that the proof tools take them too
   id_alloc_free :
@@ -359,5 +367,7 @@ bind gna_mem gna_mem_checker #(
     .m_axi_wlast_o    (m_axi_wlast_o),
     .m_axi_wvalid_o   (m_axi_wvalid_o),
     .m_axi_wready_i   (m_axi_wready_i),
-    .m_axi_bready_o   (m_axi_bready_o)
+    .m_axi_bready_o   (m_axi_bready_o),
+    .port_error       (rd_error_now || wr_error_now),
+    .err_report       (ctrl.err_valid)
 );

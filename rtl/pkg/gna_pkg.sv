@@ -77,6 +77,10 @@ package gna_pkg;
   // longer than the command unit takes to raise the stop
   localparam int unsigned MemHaltCycles = 12;
 
+  // Cycles from an error response at the AXI ports to gna_mem's report of it
+  // to the command unit, for reads and writes alike
+  localparam int unsigned MemErrLatency = 3;
+
   typedef logic [AddrWidth-1:0] addr_t;
   typedef logic [BeatWidth-1:0] beat_t;
   typedef logic [BeatBytes-1:0] strb_t;

@@ -247,6 +247,8 @@ module gna_subgraph_cmd
   logic fetch_error;
   logic batch_error;
   logic invalid_now;
+  logic abort_pending;
+  logic fetch_error_late;
 
   assign abortable = (state_q inside {ST_FETCH, ST_FETCH_WAIT, ST_CHECK, ST_DECIDE, ST_START,
                                       ST_RUN, ST_SETTLE});
@@ -255,6 +257,10 @@ module gna_subgraph_cmd
       && ((mem_ctrl.err_valid && (mem_ctrl.err_client != CLIENT_DESC)) || data_err_valid
       || abort_req);
   assign invalid_now = (state_q == ST_DECIDE) && desc_invalid;
+
+  // Fail the fetch on a descriptor read error that was ahead of an abort
+  assign fetch_error_late = (abort_pending || (abortable && abort_req)) && mem_ctrl.err_valid
+      && (mem_ctrl.err_client == CLIENT_DESC);
 
   // Status record
   logic status_posted;
@@ -400,7 +406,7 @@ module gna_subgraph_cmd
           if (!settled) begin
             settle_q <= settle_q + SettleWidth'(1);
           end else if (all_idle) begin
-            state_q <= ST_STATUS;
+            state_q <= fetch_failed_q ? ST_FINISH : ST_STATUS;
           end
         end
 
@@ -424,6 +430,9 @@ module gna_subgraph_cmd
         mem_stop_q <= 1'b1;
         settle_q <= '0;
         state_q <= ST_DRAIN;
+      end
+      if (fetch_error_late) begin
+        fetch_failed_q <= 1'b1;
       end
     end
   end
@@ -464,6 +473,7 @@ module gna_subgraph_cmd
       .data_err_addr_i  (data_err_addr),
       .invalid_i        (invalid_now),
       .abort_i          (abortable && abort_req),
+      .abort_pending_o  (abort_pending),
       .valid_o          (err_valid),
       .code_o           (err_code),
       .client_o         (err_client),

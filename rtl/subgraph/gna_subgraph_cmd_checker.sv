@@ -39,7 +39,12 @@ module gna_subgraph_cmd_checker
     input logic      [15:0] head,
     input logic      [ 1:0] irq_status,
     input logic      [ 1:0] irq_enable,
-    input logic             irq
+    input logic             irq,
+    // First error against an abort
+    input logic             abort,
+    input logic             mem_err_valid,
+    input logic             err_valid,
+    input logic      [ 3:0] err_code
 );
 
   localparam strb_t StatusStrobes = {{32{1'b1}}, {32{1'b0}}};
@@ -137,6 +142,24 @@ module gna_subgraph_cmd_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(status_req_valid) |-> units_idle)
   else $error("gna_subgraph_cmd: status record requested while a unit or memory is busy");
 
+  // Memory errors reported up to MemErrLatency cycles after an abort were
+  // taken at the ports no later than its access phase, so they come first
+  abort_behind_memory_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (abort && !err_valid) ##[0:MemErrLatency] (mem_err_valid && busy && !err_valid)
+      |=> err_valid && (err_code != ErrAbort))
+  else $error("gna_subgraph_cmd: an abort replaced a memory error taken at the ports before it");
+
+  abort_reported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort && !err_valid |-> ##[1:MemErrLatency+1] err_valid)
+  else $error("gna_subgraph_cmd: an abort not reported within the memory error latency");
+
+  abort_before_status :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort |-> !status_req_valid [* MemErrLatency + 2])
+  else $error("gna_subgraph_cmd: status record requested before the abort reached the errors");
+
   // Ring and interrupt
   head_steps_at_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !head_advance |=> $stable(head))
@@ -180,5 +203,9 @@ bind gna_subgraph_cmd gna_subgraph_cmd_checker u_checker (
     .head             (head),
     .irq_status       (irq_status),
     .irq_enable       (irq_enable),
-    .irq              (irq_o)
+    .irq              (irq_o),
+    .abort            (abortable && abort_req),
+    .mem_err_valid    (mem_ctrl.err_valid),
+    .err_valid        (err_valid),
+    .err_code         (err_code)
 );

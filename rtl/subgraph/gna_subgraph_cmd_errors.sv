@@ -32,6 +32,7 @@ module gna_subgraph_cmd_errors
     input  addr_t            data_err_addr_i,
     input  logic             invalid_i,
     input  logic             abort_i,
+    output logic             abort_pending_o,
     output logic             valid_o,
     output logic      [ 3:0] code_o,
     output logic      [ 2:0] client_o,
@@ -41,6 +42,7 @@ module gna_subgraph_cmd_errors
 );
 
   logic err_seen;
+  logic err_seen_mem;
   logic [3:0] err_seen_code;
   logic [2:0] err_seen_client;
   hop_t err_seen_hop;
@@ -73,14 +75,17 @@ module gna_subgraph_cmd_errors
     endcase
   end
 
-  // Take the lowest code of a cycle
+  // Take the lowest code of a cycle. An abort reaches the error registers
+  // through the delay of u_error, which takes memory errors in that time.
   always_comb begin
     err_seen = 1'b1;
+    err_seen_mem = 1'b0;
     err_seen_code = ErrAbort;
     err_seen_client = SgClientHost;
     err_seen_hop = '0;
     err_seen_addr = desc_addr_i;
     if (mem_err_valid_i && busy_i) begin
+      err_seen_mem = 1'b1;
       err_seen_code = mem_err_code_i;
       err_seen_client = mem_err_client_i;
       err_seen_hop = mem_err_hop;
@@ -98,7 +103,7 @@ module gna_subgraph_cmd_errors
       err_seen_code   = ErrDescriptor;
       err_seen_client = SgClientCmd;
     end else if (abort_i) begin
-      err_seen_code = ErrAbort;
+      err_seen = 1'b0;
     end else if (data_err_valid_i) begin
       err_seen_code = data_err_code_i;
       err_seen_client = data_err_client_i;
@@ -110,22 +115,29 @@ module gna_subgraph_cmd_errors
   end
 
   // Keep the first
-  gna_cmd_error u_error (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .clear_i  (clear_i),
-      .capture_i(err_seen),
-      .code_i   (err_seen_code),
-      .client_i (err_seen_client),
-      .hop_i    (err_seen_hop),
-      .addr_i   (err_seen_addr),
-      .index_i  (index_i),
-      .valid_o  (valid_o),
-      .code_o   (code_o),
-      .client_o (client_o),
-      .hop_o    (hop_o),
-      .addr_o   (addr_o),
-      .index_o  (index_o)
+  gna_cmd_error #(
+      .AbortCode  (ErrAbort),
+      .AbortClient(SgClientHost)
+  ) u_error (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_i),
+      .capture_i      (err_seen),
+      .mem_error_i    (err_seen_mem),
+      .code_i         (err_seen_code),
+      .client_i       (err_seen_client),
+      .hop_i          (err_seen_hop),
+      .addr_i         (err_seen_addr),
+      .index_i        (index_i),
+      .abort_i        (abort_i),
+      .abort_addr_i   (desc_addr_i),
+      .abort_pending_o(abort_pending_o),
+      .valid_o        (valid_o),
+      .code_o         (code_o),
+      .client_o       (client_o),
+      .hop_o          (hop_o),
+      .addr_o         (addr_o),
+      .index_o        (index_o)
   );
 
 endmodule

@@ -27,7 +27,11 @@ module gna_subgraph_top_checker
     input logic                                   write_edge_error,
     input logic                                   write_error,
     input logic [$clog2(BeatBytes)-1:0]            write_error_offset,
-    input logic [MaxHops-1:0][EdgeCountWidth-1:0] write_hop_edges
+    input logic [MaxHops-1:0][EdgeCountWidth-1:0] write_hop_edges,
+    input logic                                   port_error,
+    input logic                                   err_valid,
+    input logic [                            3:0] err_code,
+    input logic                                   abort_pending
 );
 
   logic [MaxHops-1:0][EdgeCountWidth-1:0] edges_q;
@@ -68,6 +72,15 @@ module gna_subgraph_top_checker
   assert property (@(posedge clk_i) disable iff (rst_n !== 1'b1)
       write_error |-> (write_error_offset == '0))
   else $error("gna_subgraph_top: write error address not on a beat");
+
+  // An error response taken at the ports while no error is held and no abort
+  // is on its way is the first error, even with an ABORT written in the same
+  // cycle or later
+  first_error_response :
+  assert property (@(posedge clk_i) disable iff (rst_n !== 1'b1)
+      port_error && !err_valid && !abort_pending
+      |-> ##(MemErrLatency + 1) err_valid && (err_code != ErrAbort))
+  else $error("gna_subgraph_top: an error response reported after a later abort");
 
   // Count the edges of each hop in the table's results
   always_ff @(posedge clk_i) begin
@@ -116,5 +129,9 @@ bind gna_subgraph_top gna_subgraph_top_checker u_top_checker (
     .write_edge_error(write_edge_error),
     .write_error     (write_error),
     .write_error_offset(write_error_addr[$clog2(gna_pkg::BeatBytes)-1:0]),
-    .write_hop_edges (write_hop_edges)
+    .write_hop_edges (write_hop_edges),
+    .port_error      (u_mem.rd_error_now || u_mem.wr_error_now),
+    .err_valid       (u_cmd.err_valid),
+    .err_code        (u_cmd.err_code),
+    .abort_pending   (u_cmd.abort_pending)
 );

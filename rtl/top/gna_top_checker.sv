@@ -13,6 +13,10 @@ module gna_top_checker
     input logic              status_req,
     input logic              desc_req,
     input logic              mem_rd_error,
+    input logic              port_error,
+    input logic              err_valid,
+    input logic [       3:0] err_code,
+    input logic              abort_pending,
     input logic [Copies-1:0] copy_start,
     input logic [Copies-1:0] copy_stop,
     input logic              edge_en,
@@ -32,6 +36,15 @@ module gna_top_checker
     input logic              cmd_en,
     input logic              cmd_inputs
 );
+
+  // An error response taken at the ports while no error is held and no abort
+  // is on its way is the first error, even with an ABORT written in the same
+  // cycle or later
+  first_error_response :
+  assert property (@(posedge clk_i) disable iff (rst_n !== 1'b1)
+      port_error && !err_valid && !abort_pending
+      |-> ##(MemErrLatency + 1) err_valid && (err_code != 4'(ERR_ABORT)))
+  else $error("gna_top: an error response reported after a later abort");
 
   // The memory interface's own halt after an error response ends by itself, so
   // the command unit must raise the stop before it does. A failed status write
@@ -131,6 +144,10 @@ bind gna_top gna_top_checker #(
     .status_req(mem_wr[WR_STATUS].req_valid),
     .desc_req(mem_rd[RD_DESC].req_valid),
     .mem_rd_error(u_mem.rd_error_now),
+    .port_error(u_mem.rd_error_now || u_mem.wr_error_now),
+    .err_valid(u_cmd.err_valid),
+    .err_code(u_cmd.err_code),
+    .abort_pending(u_cmd.abort_pending),
     .copy_start({
       u_edge.pass_start,
       u_edge.fetch_start,

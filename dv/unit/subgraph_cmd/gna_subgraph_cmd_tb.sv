@@ -284,13 +284,21 @@ module gna_subgraph_cmd_tb;
   end
 
   // Report a failing descriptor beat as the memory interface does, with the
-  // beat's response
+  // beat's response, or an error report that a test places
+  logic inject_err;
+  client_e inject_client;
+  addr_t inject_addr;
+
   always_comb begin
     mem_err_valid = 1'b0;
     mem_err_code = ERR_RD_SLVERR;
     mem_err_client = CLIENT_DESC;
     mem_err_addr = '0;
-    if (desc_bus.rsp_valid && desc_bus.rsp_err) begin
+    if (inject_err) begin
+      mem_err_valid = 1'b1;
+      mem_err_client = inject_client;
+      mem_err_addr = inject_addr;
+    end else if (desc_bus.rsp_valid && desc_bus.rsp_err) begin
       mem_err_valid = 1'b1;
       mem_err_addr = addr_t'(read_queue[0].line << 6);
     end else if (status_bus.rsp_valid && status_bus.rsp_err) begin
@@ -530,6 +538,9 @@ module gna_subgraph_cmd_tb;
     client_addr = 1'b0;
     client_beat = 1'b0;
     status_fails = 1'b0;
+    inject_err = 1'b0;
+    inject_client = CLIENT_DESC;
+    inject_addr = '0;
     failing_lines.delete();
     repeat (ResetCycles) @(posedge clk);
     @(negedge clk);
@@ -949,6 +960,87 @@ module gna_subgraph_cmd_tb;
     end_test();
   endtask
 
+  // Write ABORT and report a read error lag cycles after its access phase, as
+  // gna_mem reports a response taken at the ports MemErrLatency cycles earlier
+  task automatic abort_with_read_error(input int unsigned lag, input client_e client,
+                                       input addr_t addr, output bit in_fetch);
+    logic error;
+    fork
+      apb_write(SgRegCtrl, 32'h3, error);
+      begin
+        wait (psel && penable);
+        in_fetch = dut.busy && !(&dut.beats_seen_q);
+        repeat (lag) @(negedge clk);
+        inject_client = client;
+        inject_addr = addr;
+        inject_err = 1'b1;
+        @(negedge clk);
+        inject_err = 1'b0;
+      end
+    join
+    if (error) fail("pslverr on the ABORT write");
+  endtask
+
+  // A read error taken at the ports up to the ABORT's access phase is the
+  // first error, and one taken after it is a later error
+  task automatic test_abort_order();
+    int unsigned slot;
+    logic [31:0] head;
+    addr_t addr;
+    int writes_before;
+    int starts_before;
+    bit in_fetch;
+    begin_test("abort_order");
+    for (int unsigned lag = 0; lag <= MemErrLatency + 1; lag++) begin
+      read_reg(SgRegRingHead, head);
+      slot = head;
+      addr = addr_t'(array_addr(2) + 64'(lag) * 64);
+      write_descriptor(slot, default_fields());
+      write_reg(SgRegRingTail, 32'((slot + 1) % 4));
+      wait_start(200);
+      send_result(2'd0, 1'b1, 1'b1, 1'b1, LookupOk, DataOk, 0);
+      abort_with_read_error(lag, CLIENT_EDGE, addr, in_fetch);
+      if (in_fetch) fail("the ABORT meets the fetch");
+      wait_irq(400);
+      $display("test abort_order: read error %0d cycles after the ABORT's access phase", lag);
+      if (lag <= MemErrLatency) begin
+        check_error(slot, 1, 1, 0, addr, 1);
+      end else begin
+        check_error(slot, 8, 6, 0, desc_addr(slot), 1);
+      end
+      write_reg(SgRegIrqStatus, 32'h3);
+      write_reg(SgRegCtrl, 32'h5);
+    end
+
+    // The same during the fetch: a descriptor read error ahead of the abort
+    // fails the fetch, so no status record is written
+    for (int unsigned lag = 0; lag <= MemErrLatency + 1; lag += MemErrLatency + 1) begin
+      read_reg(SgRegRingHead, head);
+      slot = head;
+      addr = addr_t'(desc_addr(slot) + 64);
+      write_descriptor(slot, default_fields());
+      writes_before = status_writes;
+      starts_before = starts;
+      write_reg(SgRegRingTail, 32'((slot + 1) % 4));
+      abort_with_read_error(lag, CLIENT_DESC, addr, in_fetch);
+      if (!in_fetch) fail("the ABORT misses the fetch");
+      wait_irq(400);
+      $display("test abort_order: descriptor read error %0d cycles after the ABORT", lag);
+      check_equal("starts", starts - starts_before, 0);
+      if (lag <= MemErrLatency) begin
+        check_equal("status writes", status_writes, writes_before);
+        check_error(slot, 1, 0, 0, addr, 0);
+      end else begin
+        check_equal("status writes", status_writes, writes_before + 1);
+        check_error(slot, 8, 6, 0, desc_addr(slot), 1);
+      end
+      expect_reg(SgRegRingHead, 32'((slot + 1) % 4));
+      write_reg(SgRegIrqStatus, 32'h3);
+      write_reg(SgRegCtrl, 32'h5);
+    end
+    end_test();
+  endtask
+
   // One client read in a batch: its span runs from the address to the last
   // beat, and the lookups before and after it are not span lookups
   task automatic test_span_counters();
@@ -1024,6 +1116,7 @@ module gna_subgraph_cmd_tb;
     test_data_error();
     test_fetch_error();
     test_status_error();
+    test_abort_order();
     test_span_counters();
     if (tests_failed == 0) begin
       $display("PASS gna_subgraph_cmd_tb: %0d tests, %0d cycles", tests_run, cycle);
