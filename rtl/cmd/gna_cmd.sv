@@ -522,20 +522,23 @@ module gna_cmd
   );
 
   // Interrupt
+  logic [1:0] irq_status_next;
+
   gna_cmd_irq #(
       .StatusOffset(RegIrqStatus),
       .EnableOffset(RegIrqEnable)
   ) u_irq (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .write_i (apb_write),
-      .addr_i  (paddr_i),
-      .wdata_i (pwdata_i[1:0]),
-      .done_i  (job_done && !err_valid),
-      .error_i (job_done && err_valid),
-      .status_o(irq_status),
-      .enable_o(irq_enable),
-      .irq_o   (irq_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .write_i      (apb_write),
+      .addr_i       (paddr_i),
+      .wdata_i      (pwdata_i[1:0]),
+      .done_i       (job_done && !err_valid),
+      .error_i      (job_done && err_valid),
+      .status_o     (irq_status),
+      .status_next_o(irq_status_next),
+      .enable_o     (irq_enable),
+      .irq_o        (irq_o)
   );
 
   // Memory settings
@@ -595,7 +598,9 @@ module gna_cmd
       RegId: read_data = BlockId;
       RegCtrl: read_data = {31'd0, enable};
       RegStatus: read_data = {26'd0, pass_field, 1'b0, ring_empty, err_valid, busy};
-      RegIrqStatus: read_data = {30'd0, irq_status};
+      // Read IRQ_STATUS as it stands in the access cycle, since the read
+      // data is taken one cycle earlier
+      RegIrqStatus: read_data = {30'd0, irq_status_next};
       RegIrqEnable: read_data = {30'd0, irq_enable};
       RegRingBaseLo: read_data = ring_base_lo;
       RegRingBaseHi: read_data = ring_base_hi;
@@ -654,6 +659,6 @@ module gna_cmd
   assign ctrl.mem_cfg.quota_weight = clamp_quota(quota_q[22:16]);
 
   logic unused_apb;
-  assign unused_apb = ^{pstrb_i, pprot_i, apb_access, status_request, err_hop};
+  assign unused_apb = ^{pstrb_i, pprot_i, apb_access, status_request, err_hop, irq_status};
 
 endmodule

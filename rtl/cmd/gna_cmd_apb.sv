@@ -51,14 +51,29 @@ module gna_cmd_apb
     end
   end
 
-  assign enable_o  = enable_q;
-  assign access_o  = access;
-  assign write_o   = write;
+  assign enable_o = enable_q;
+  assign access_o = access;
+  assign write_o  = write;
 
-  // Complete every access in its first cycle
+  // Complete every access in its first cycle. The read data and the error are
+  // taken in the cycle before, the setup phase or a cycle of an access that
+  // the reset holds, so that no path runs from an APB input to an output.
+  logic                    completing;
+  logic                    take;
+  logic [ApbDataWidth-1:0] rdata_q;
+  logic                    slverr_q;
+
+  assign completing = penable_i && rst_ni;
+  assign take = psel_i && !completing;
+
+  always_ff @(posedge clk_i) begin
+    rdata_q  <= (take && !pwrite_i) ? read_data_i : '0;
+    slverr_q <= take && !read_mapped_i;
+  end
+
   assign pready_o  = rst_ni;
-  assign prdata_o  = (access && !pwrite_i) ? read_data_i : '0;
-  assign pslverr_o = access && !read_mapped_i;
+  assign prdata_o  = rdata_q;
+  assign pslverr_o = slverr_q;
 
   logic unused_wdata;
   assign unused_wdata = ^pwdata_i[ApbDataWidth-1:4];

@@ -483,20 +483,23 @@ module gna_subgraph_cmd
   );
 
   // Interrupt
+  logic [1:0] irq_status_next;
+
   gna_cmd_irq #(
       .StatusOffset(SgRegIrqStatus),
       .EnableOffset(SgRegIrqEnable)
   ) u_irq (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .write_i (apb_write),
-      .addr_i  (paddr_i),
-      .wdata_i (pwdata_i[1:0]),
-      .done_i  (batch_done && !err_valid),
-      .error_i (batch_done && err_valid),
-      .status_o(irq_status),
-      .enable_o(irq_enable),
-      .irq_o   (irq_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .write_i      (apb_write),
+      .addr_i       (paddr_i),
+      .wdata_i      (pwdata_i[1:0]),
+      .done_i       (batch_done && !err_valid),
+      .error_i      (batch_done && err_valid),
+      .status_o     (irq_status),
+      .status_next_o(irq_status_next),
+      .enable_o     (irq_enable),
+      .irq_o        (irq_o)
   );
 
   // Memory settings
@@ -585,7 +588,9 @@ module gna_subgraph_cmd
       read_data = {
         20'd0, table_epoch_i, 2'd0, status_hop, table_sweep_i, ring_empty, err_valid, busy
       };
-      SgRegIrqStatus: read_data = {30'd0, irq_status};
+      // Read IRQ_STATUS as it stands in the access cycle, since the read
+      // data is taken one cycle earlier
+      SgRegIrqStatus: read_data = {30'd0, irq_status_next};
       SgRegIrqEnable: read_data = {30'd0, irq_enable};
       SgRegRingBaseLo: read_data = ring_base_lo;
       SgRegRingBaseHi: read_data = ring_base_hi;
