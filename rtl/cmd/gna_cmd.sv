@@ -6,7 +6,6 @@ module gna_cmd
 (
     input  logic                   clk_i,
     input  logic                   rst_ni,
-    input  logic                   test_mode_i,
     input  logic                   psel_i,
     input  logic                   penable_i,
     input  logic                   pwrite_i,
@@ -96,9 +95,9 @@ module gna_cmd
 
   assign busy = (state_q != ST_IDLE);
 
-  // Clock request: a job runs, the control is on its way to the units, the
-  // ring has work, or an APB access starts
-  assign active_o = busy || psel_i || ctrl.ctrl_pending || (enable && !err_valid && ring_pending);
+  // Clock request: a job runs, the control is on its way to the units, or the
+  // ring has work. gna_top adds the start of an APB access.
+  assign active_o = busy || ctrl.ctrl_pending || (enable && !err_valid && ring_pending);
 
   gna_cmd_apb #(
       .CtrlOffset(RegCtrl)
@@ -213,9 +212,21 @@ module gna_cmd
   // Bias beats for the aggregate pass
   logic [6:0] bias_remaining;
   logic [ReqBeatsWidth-1:0] bias_req_beats_m1;
+  logic [6:0] bias_issued_next;
+  addr_t bias_req_addr_q;
 
   assign bias_remaining = bias_beats - bias_issued_q;
   assign bias_req_beats_m1 = (bias_remaining > 7'd16) ? 4'd15 : bias_remaining[3:0] - 4'd1;
+  assign bias_issued_next = bias_issued_q + 7'(bias_req_beats_m1) + 7'd1;
+
+  // Keep the next bias read's address in a register, off the port's path
+  always_ff @(posedge clk_i) begin
+    if (state_q != ST_BIAS) begin
+      bias_req_addr_q <= bias_addr;
+    end else if (desc_rd.req_ready) begin
+      bias_req_addr_q <= bias_addr + AddrWidth'({bias_issued_next, 6'd0});
+    end
+  end
 
   // Descriptor and bias reads
   always_comb begin
@@ -227,7 +238,7 @@ module gna_cmd
       desc_rd.req_valid = 1'b1;
     end else if (state_q == ST_BIAS) begin
       desc_rd.req_valid = 1'b1;
-      desc_rd.req_addr = bias_addr + AddrWidth'({bias_issued_q, 6'd0});
+      desc_rd.req_addr = bias_req_addr_q;
       desc_rd.req_beats_m1 = bias_req_beats_m1;
       desc_rd.req_tag = ReadTagWidth'(bias_issued_q);
     end
@@ -356,7 +367,7 @@ module gna_cmd
 
         ST_BIAS: begin
           if (desc_rd.req_ready) begin
-            bias_issued_q <= bias_issued_q + 7'(bias_req_beats_m1) + 7'd1;
+            bias_issued_q <= bias_issued_next;
             if (bias_remaining <= 7'd16) begin
               state_q <= ST_BIAS_WAIT;
             end
@@ -439,7 +450,24 @@ module gna_cmd
     end
   end
 
-  // Per-job figures for the status record
+  // Per-job figures for the status record, from events registered first as
+  // the counters take them
+  logic tile_done_q;
+  logic agg_busy_q;
+  logic comb_busy_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      tile_done_q <= 1'b0;
+      agg_busy_q  <= 1'b0;
+      comb_busy_q <= 1'b0;
+    end else begin
+      tile_done_q <= ctrl.comb_tile_done;
+      agg_busy_q  <= agg_busy;
+      comb_busy_q <= comb_busy;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       job_tiles_q <= '0;
@@ -450,13 +478,13 @@ module gna_cmd
       job_agg_q   <= '0;
       job_comb_q  <= '0;
     end else begin
-      if (ctrl.comb_tile_done) begin
+      if (tile_done_q) begin
         job_tiles_q <= job_tiles_q + 32'd1;
       end
-      if (agg_busy) begin
+      if (agg_busy_q) begin
         job_agg_q <= job_agg_q + 32'd1;
       end
-      if (comb_busy) begin
+      if (comb_busy_q) begin
         job_comb_q <= job_comb_q + 32'd1;
       end
     end
@@ -635,7 +663,6 @@ module gna_cmd
   assign ctrl.cfg = cfg_q;
   assign ctrl.pass_start = (state_q == ST_START);
   assign ctrl.stop = stop_q;
-  assign ctrl.test_mode = test_mode_i;
 
   // Track pass starts and stops on their way to the units, whose clocks must
   // run until their copies have taken the new value

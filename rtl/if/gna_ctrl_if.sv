@@ -47,7 +47,7 @@ interface gna_ctrl_if;
   logic             perf_win_miss;
 
   modport cmd(
-      output cfg, mem_cfg, pass_start, stop, test_mode, ctrl_pending,
+      output cfg, mem_cfg, pass_start, stop, ctrl_pending,
       input edge_idle, sched_idle, gather_idle, simd_idle, abc_idle, comb_idle,
       input mem_rd_idle, mem_wr_idle,
       input edge_err_valid, edge_err_code, edge_err_addr,

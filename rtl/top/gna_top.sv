@@ -115,7 +115,7 @@ module gna_top
   assign in_reset = !rst_n;
   assign pass_event = ctrl.pass_start || ctrl.stop || ctrl.ctrl_pending;
 
-  assign cmd_en = in_reset || cmd_active || mem_rd[RD_DESC].rsp_valid
+  assign cmd_en = in_reset || cmd_active || psel_i || mem_rd[RD_DESC].rsp_valid
       || mem_wr[WR_STATUS].rsp_valid;
   assign mem_en = in_reset || mem_ctrl.stop || !mem_ctrl.rd_idle || !mem_ctrl.wr_idle
       || mem_rd[RD_DESC].req_valid || mem_rd[RD_EDGE].req_valid || mem_rd[RD_GATHER].req_valid
@@ -192,7 +192,6 @@ module gna_top
   gna_cmd u_cmd (
       .clk_i      (clk_cmd),
       .rst_ni     (rst_n),
-      .test_mode_i(test_mode_i),
       .psel_i     (psel_i),
       .penable_i  (penable_i),
       .pwrite_i   (pwrite_i),
@@ -211,9 +210,13 @@ module gna_top
       .bias       (bias.src)
   );
 
+  // Take the test mode from the port, not through gna_cmd, since a path
+  // through a unit from port to port gets no time under the port budgets
+  assign ctrl.test_mode = test_mode_i;
+
   // Carry the command unit's memory settings, errors and events to and from gna_mem
   assign mem_ctrl.stop = ctrl.stop;
-  assign mem_ctrl.test_mode = ctrl.test_mode;
+  assign mem_ctrl.test_mode = test_mode_i;
   assign mem_ctrl.rd_share[RD_DESC] = '0;
   assign mem_ctrl.rd_share[RD_EDGE] = ctrl.mem_cfg.share_edge;
   assign mem_ctrl.rd_share[RD_GATHER] = ctrl.mem_cfg.share_gather;
