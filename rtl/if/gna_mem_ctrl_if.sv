@@ -35,7 +35,7 @@ interface gna_mem_ctrl_if #(
   logic                                            wr_beat_valid;
 
   modport cmd(
-      output stop, test_mode, rd_share, wr_share, rd_quota,
+      output stop, rd_share, wr_share, rd_quota,
       input rd_idle, wr_idle,
       input err_valid, err_code, err_client, err_addr, err_tag,
       input ids_in_use, rd_addr_valid, rd_addr_client, rd_beat_valid, rd_beat_client, wr_beat_valid

@@ -21,7 +21,7 @@ interface gna_sg_ctrl_if;
   logic                        write_idle;
 
   modport cmd(
-      output start, cfg, stop, finish, batch_end, test_mode, hops_done, hop_ids,
+      output start, cfg, stop, finish, batch_end, hops_done, hop_ids,
       input walk_idle, fetch_idle, write_idle
   );
 

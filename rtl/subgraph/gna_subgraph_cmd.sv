@@ -7,7 +7,6 @@ module gna_subgraph_cmd
 (
     input  logic                      clk_i,
     input  logic                      rst_ni,
-    input  logic                      test_mode_i,
     input  logic                      psel_i,
     input  logic                      penable_i,
     input  logic                      pwrite_i,
@@ -107,9 +106,9 @@ module gna_subgraph_cmd
 
   assign busy = (state_q != ST_IDLE);
 
-  // Clock request: a batch runs, the ring has work, a sweep runs or an APB
-  // access starts. The trail keeps the clock for the counters' event pipeline
-  // after a batch or an access ends.
+  // Clock request: a batch runs or the ring has work. The trail keeps the
+  // clock for the counters' event pipeline after a batch, an access or a sweep
+  // ends. gna_subgraph_top adds the start of an APB access and the sweep.
   localparam int unsigned TrailCycles = 6;
 
   logic [TrailCycles-1:0] trail_q;
@@ -122,8 +121,7 @@ module gna_subgraph_cmd
     end
   end
 
-  assign active_o = busy || psel_i || table_sweep_i || (|trail_q)
-      || (enable && !err_valid && ring_pending);
+  assign active_o = busy || (|trail_q) || (enable && !err_valid && ring_pending);
 
   gna_cmd_apb #(
       .CtrlOffset(SgRegCtrl)
@@ -277,8 +275,14 @@ module gna_subgraph_cmd
   // stopped, and zero above it. A batch that took no epoch reports no counts,
   // since the hop state still holds the last batch's.
   logic [MaxHops-1:0][19:0] status_edges;
+  vertex_count_t local_count_q;
 
   assign status_edges = epoch_taken_q ? hop_edges : '0;
+
+  // Register the table's count, which is settled long before the record
+  always_ff @(posedge clk_i) begin
+    local_count_q <= table_local_count_i;
+  end
 
   always_comb begin
     for (int unsigned hop = 0; hop <= MaxHops; hop++) begin
@@ -287,7 +291,7 @@ module gna_subgraph_cmd
       end else if (32'(hops_done) > hop) begin
         status_ids[hop] = hop_ids[hop];
       end else if ((32'(hops_done) == hop) && (hop <= 32'(cfg.hops))) begin
-        status_ids[hop] = table_local_count_i;
+        status_ids[hop] = local_count_q;
       end else begin
         status_ids[hop] = '0;
       end
@@ -528,7 +532,6 @@ module gna_subgraph_cmd
   end
 
   assign mem_ctrl.stop = mem_stop_q;
-  assign mem_ctrl.test_mode = test_mode_i;
 
   // Performance counters
   logic [SgNumCounters-1:0][31:0] counters;
@@ -618,8 +621,7 @@ module gna_subgraph_cmd
   assign ctrl.cfg = cfg;
   assign ctrl.stop = stop_q;
   assign ctrl.finish = finish && !stop_q;
-  assign ctrl.batch_end = status_done && epoch_taken_q;
-  assign ctrl.test_mode = test_mode_i;
+  assign ctrl.batch_end = batch_done && epoch_taken_q;
   assign ctrl.hops_done = hops_done;
   assign ctrl.hop_ids = hop_ids;
 

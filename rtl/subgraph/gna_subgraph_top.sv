@@ -160,7 +160,8 @@ module gna_subgraph_top
     end
   end
 
-  assign cmd_en = in_reset || cmd_active || mem_rd[0].rsp_valid || mem_wr[WriterStatus].rsp_valid;
+  assign cmd_en = in_reset || cmd_active || psel_i || table_sweep || mem_rd[0].rsp_valid
+      || mem_wr[WriterStatus].rsp_valid;
   assign mem_en = in_reset || ctrl.stop || !mem_ctrl.rd_idle || !mem_ctrl.wr_idle
       || mem_rd[0].req_valid || mem_rd[ReaderWalk].req_valid || mem_rd[ReaderFetch].req_valid
       || mem_wr[WriterStatus].req_valid || mem_wr[WriterStatus].data_valid
@@ -216,10 +217,14 @@ module gna_subgraph_top
       .clk_o    (clk_write)
   );
 
+  // Take the test mode from the port, not through gna_subgraph_cmd, since a
+  // path through a unit from port to port gets no time under the port budgets
+  assign ctrl.test_mode = test_mode_i;
+  assign mem_ctrl.test_mode = test_mode_i;
+
   gna_subgraph_cmd u_cmd (
       .clk_i               (clk_cmd),
       .rst_ni              (rst_n),
-      .test_mode_i         (test_mode_i),
       .psel_i              (psel_i),
       .penable_i           (penable_i),
       .pwrite_i            (pwrite_i),

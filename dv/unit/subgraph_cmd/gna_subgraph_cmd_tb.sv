@@ -44,7 +44,6 @@ module gna_subgraph_cmd_tb;
   gna_subgraph_cmd dut (
       .clk_i               (clk),
       .rst_ni              (rst_n),
-      .test_mode_i         (1'b0),
       .psel_i              (psel),
       .penable_i           (penable),
       .pwrite_i            (pwrite),
