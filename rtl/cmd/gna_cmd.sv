@@ -6,7 +6,6 @@ module gna_cmd
 (
     input  logic                   clk_i,
     input  logic                   rst_ni,
-    input  logic                   test_mode_i,
     input  logic                   psel_i,
     input  logic                   penable_i,
     input  logic                   pwrite_i,
@@ -96,9 +95,9 @@ module gna_cmd
 
   assign busy = (state_q != ST_IDLE);
 
-  // Clock request: a job runs, the control is on its way to the units, the
-  // ring has work, or an APB access starts
-  assign active_o = busy || psel_i || ctrl.ctrl_pending || (enable && !err_valid && ring_pending);
+  // Clock request: a job runs, the control is on its way to the units, or the
+  // ring has work. gna_top adds the start of an APB access.
+  assign active_o = busy || ctrl.ctrl_pending || (enable && !err_valid && ring_pending);
 
   gna_cmd_apb #(
       .CtrlOffset(RegCtrl)
@@ -192,6 +191,9 @@ module gna_cmd
   logic fetch_error;
   logic job_error;
   logic invalid_now;
+  logic abort_now;
+  logic abort_pending;
+  logic fetch_error_late;
 
   assign abortable = (state_q inside {ST_FETCH, ST_FETCH_WAIT, ST_CHECK, ST_DECIDE, ST_BIAS,
                                       ST_BIAS_WAIT, ST_START, ST_RUN});
@@ -201,13 +203,30 @@ module gna_cmd
   assign job_error = abortable
       && (ctrl.mem_err_valid || ctrl.edge_err_valid || abort_req || fetch_error);
   assign invalid_now = (state_q == ST_DECIDE) && desc_invalid;
+  assign abort_now = abortable && abort_req;
+
+  // Fail the fetch on a descriptor read error that was ahead of an abort
+  assign fetch_error_late = abort_pending && !(&beats_seen_q) && ctrl.mem_err_valid
+      && (ctrl.mem_err_client == CLIENT_DESC);
 
   // Bias beats for the aggregate pass
   logic [6:0] bias_remaining;
   logic [ReqBeatsWidth-1:0] bias_req_beats_m1;
+  logic [6:0] bias_issued_next;
+  addr_t bias_req_addr_q;
 
   assign bias_remaining = bias_beats - bias_issued_q;
   assign bias_req_beats_m1 = (bias_remaining > 7'd16) ? 4'd15 : bias_remaining[3:0] - 4'd1;
+  assign bias_issued_next = bias_issued_q + 7'(bias_req_beats_m1) + 7'd1;
+
+  // Keep the next bias read's address in a register, off the port's path
+  always_ff @(posedge clk_i) begin
+    if (state_q != ST_BIAS) begin
+      bias_req_addr_q <= bias_addr;
+    end else if (desc_rd.req_ready) begin
+      bias_req_addr_q <= bias_addr + AddrWidth'({bias_issued_next, 6'd0});
+    end
+  end
 
   // Descriptor and bias reads
   always_comb begin
@@ -219,7 +238,7 @@ module gna_cmd
       desc_rd.req_valid = 1'b1;
     end else if (state_q == ST_BIAS) begin
       desc_rd.req_valid = 1'b1;
-      desc_rd.req_addr = bias_addr + AddrWidth'({bias_issued_q, 6'd0});
+      desc_rd.req_addr = bias_req_addr_q;
       desc_rd.req_beats_m1 = bias_req_beats_m1;
       desc_rd.req_tag = ReadTagWidth'(bias_issued_q);
     end
@@ -348,7 +367,7 @@ module gna_cmd
 
         ST_BIAS: begin
           if (desc_rd.req_ready) begin
-            bias_issued_q <= bias_issued_q + 7'(bias_req_beats_m1) + 7'd1;
+            bias_issued_q <= bias_issued_next;
             if (bias_remaining <= 7'd16) begin
               state_q <= ST_BIAS_WAIT;
             end
@@ -415,6 +434,9 @@ module gna_cmd
         run_count_q <= '0;
         state_q <= ST_DRAIN;
       end
+      if (fetch_error_late) begin
+        fetch_failed_q <= 1'b1;
+      end
     end
   end
 
@@ -428,7 +450,24 @@ module gna_cmd
     end
   end
 
-  // Per-job figures for the status record
+  // Per-job figures for the status record, from events registered first as
+  // the counters take them
+  logic tile_done_q;
+  logic agg_busy_q;
+  logic comb_busy_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      tile_done_q <= 1'b0;
+      agg_busy_q  <= 1'b0;
+      comb_busy_q <= 1'b0;
+    end else begin
+      tile_done_q <= ctrl.comb_tile_done;
+      agg_busy_q  <= agg_busy;
+      comb_busy_q <= comb_busy;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       job_tiles_q <= '0;
@@ -439,30 +478,34 @@ module gna_cmd
       job_agg_q   <= '0;
       job_comb_q  <= '0;
     end else begin
-      if (ctrl.comb_tile_done) begin
+      if (tile_done_q) begin
         job_tiles_q <= job_tiles_q + 32'd1;
       end
-      if (agg_busy) begin
+      if (agg_busy_q) begin
         job_agg_q <= job_agg_q + 32'd1;
       end
-      if (comb_busy) begin
+      if (comb_busy_q) begin
         job_comb_q <= job_comb_q + 32'd1;
       end
     end
   end
 
-  // First error of a job, kept until cleared
+  // First error of a job, kept until cleared. An abort reaches the error
+  // registers through the delay of u_error, and memory errors are taken while
+  // it is on its way.
   logic err_seen;
+  logic err_seen_mem;
   logic [3:0] err_seen_code;
   logic [2:0] err_seen_client;
   addr_t err_seen_addr;
-
   always_comb begin
-    err_seen = busy;
+    err_seen = 1'b1;
+    err_seen_mem = 1'b0;
     err_seen_code = ERR_ABORT;
     err_seen_client = CLIENT_HOST;
     err_seen_addr = desc_addr_q;
-    if (ctrl.mem_err_valid && (abortable || status_posted)) begin
+    if (ctrl.mem_err_valid && (abortable || status_posted || abort_pending)) begin
+      err_seen_mem    = 1'b1;
       err_seen_code   = ctrl.mem_err_code;
       err_seen_client = ctrl.mem_err_client;
       err_seen_addr   = ctrl.mem_err_addr;
@@ -474,8 +517,8 @@ module gna_cmd
       err_seen_code   = ctrl.edge_err_code;
       err_seen_client = CLIENT_EDGE;
       err_seen_addr   = ctrl.edge_err_addr;
-    end else if (abortable && abort_req) begin
-      err_seen_code = ERR_ABORT;
+    end else if (abort_now) begin
+      err_seen = 1'b0;
     end else if (invalid_now) begin
       err_seen_code   = ERR_DESCRIPTOR;
       err_seen_client = CLIENT_CMD;
@@ -485,38 +528,45 @@ module gna_cmd
   end
 
   gna_cmd_error u_error (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .clear_i  (clear_error),
-      .capture_i(err_seen),
-      .code_i   (err_seen_code),
-      .client_i (err_seen_client),
-      .hop_i    (2'd0),
-      .addr_i   (err_seen_addr),
-      .index_i  (head),
-      .valid_o  (err_valid),
-      .code_o   (err_code),
-      .client_o (err_client),
-      .hop_o    (err_hop),
-      .addr_o   (err_addr),
-      .index_o  (err_index)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_error),
+      .capture_i      (err_seen),
+      .mem_error_i    (err_seen_mem),
+      .code_i         (err_seen_code),
+      .client_i       (err_seen_client),
+      .hop_i          (2'd0),
+      .addr_i         (err_seen_addr),
+      .index_i        (head),
+      .abort_i        (abort_now),
+      .abort_addr_i   (desc_addr_q),
+      .abort_pending_o(abort_pending),
+      .valid_o        (err_valid),
+      .code_o         (err_code),
+      .client_o       (err_client),
+      .hop_o          (err_hop),
+      .addr_o         (err_addr),
+      .index_o        (err_index)
   );
 
   // Interrupt
+  logic [1:0] irq_status_next;
+
   gna_cmd_irq #(
       .StatusOffset(RegIrqStatus),
       .EnableOffset(RegIrqEnable)
   ) u_irq (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .write_i (apb_write),
-      .addr_i  (paddr_i),
-      .wdata_i (pwdata_i[1:0]),
-      .done_i  (job_done && !err_valid),
-      .error_i (job_done && err_valid),
-      .status_o(irq_status),
-      .enable_o(irq_enable),
-      .irq_o   (irq_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .write_i      (apb_write),
+      .addr_i       (paddr_i),
+      .wdata_i      (pwdata_i[1:0]),
+      .done_i       (job_done && !err_valid),
+      .error_i      (job_done && err_valid),
+      .status_o     (irq_status),
+      .status_next_o(irq_status_next),
+      .enable_o     (irq_enable),
+      .irq_o        (irq_o)
   );
 
   // Memory settings
@@ -576,7 +626,9 @@ module gna_cmd
       RegId: read_data = BlockId;
       RegCtrl: read_data = {31'd0, enable};
       RegStatus: read_data = {26'd0, pass_field, 1'b0, ring_empty, err_valid, busy};
-      RegIrqStatus: read_data = {30'd0, irq_status};
+      // Read IRQ_STATUS as it stands in the access cycle, since the read
+      // data is taken one cycle earlier
+      RegIrqStatus: read_data = {30'd0, irq_status_next};
       RegIrqEnable: read_data = {30'd0, irq_enable};
       RegRingBaseLo: read_data = ring_base_lo;
       RegRingBaseHi: read_data = ring_base_hi;
@@ -611,7 +663,6 @@ module gna_cmd
   assign ctrl.cfg = cfg_q;
   assign ctrl.pass_start = (state_q == ST_START);
   assign ctrl.stop = stop_q;
-  assign ctrl.test_mode = test_mode_i;
 
   // Track pass starts and stops on their way to the units, whose clocks must
   // run until their copies have taken the new value
@@ -635,6 +686,6 @@ module gna_cmd
   assign ctrl.mem_cfg.quota_weight = clamp_quota(quota_q[22:16]);
 
   logic unused_apb;
-  assign unused_apb = ^{pstrb_i, pprot_i, apb_access, status_request, err_hop};
+  assign unused_apb = ^{pstrb_i, pprot_i, apb_access, status_request, err_hop, irq_status};
 
 endmodule

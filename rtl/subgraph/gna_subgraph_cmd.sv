@@ -7,7 +7,6 @@ module gna_subgraph_cmd
 (
     input  logic                      clk_i,
     input  logic                      rst_ni,
-    input  logic                      test_mode_i,
     input  logic                      psel_i,
     input  logic                      penable_i,
     input  logic                      pwrite_i,
@@ -107,9 +106,9 @@ module gna_subgraph_cmd
 
   assign busy = (state_q != ST_IDLE);
 
-  // Clock request: a batch runs, the ring has work, a sweep runs or an APB
-  // access starts. The trail keeps the clock for the counters' event pipeline
-  // after a batch or an access ends.
+  // Clock request: a batch runs or the ring has work. The trail keeps the
+  // clock for the counters' event pipeline after a batch, an access or a sweep
+  // ends. gna_subgraph_top adds the start of an APB access and the sweep.
   localparam int unsigned TrailCycles = 6;
 
   logic [TrailCycles-1:0] trail_q;
@@ -122,8 +121,7 @@ module gna_subgraph_cmd
     end
   end
 
-  assign active_o = busy || psel_i || table_sweep_i || (|trail_q)
-      || (enable && !err_valid && ring_pending);
+  assign active_o = busy || (|trail_q) || (enable && !err_valid && ring_pending);
 
   gna_cmd_apb #(
       .CtrlOffset(SgRegCtrl)
@@ -247,6 +245,8 @@ module gna_subgraph_cmd
   logic fetch_error;
   logic batch_error;
   logic invalid_now;
+  logic abort_pending;
+  logic fetch_error_late;
 
   assign abortable = (state_q inside {ST_FETCH, ST_FETCH_WAIT, ST_CHECK, ST_DECIDE, ST_START,
                                       ST_RUN, ST_SETTLE});
@@ -255,6 +255,10 @@ module gna_subgraph_cmd
       && ((mem_ctrl.err_valid && (mem_ctrl.err_client != CLIENT_DESC)) || data_err_valid
       || abort_req);
   assign invalid_now = (state_q == ST_DECIDE) && desc_invalid;
+
+  // Fail the fetch on a descriptor read error that was ahead of an abort
+  assign fetch_error_late = (abort_pending || (abortable && abort_req)) && mem_ctrl.err_valid
+      && (mem_ctrl.err_client == CLIENT_DESC);
 
   // Status record
   logic status_posted;
@@ -271,8 +275,14 @@ module gna_subgraph_cmd
   // stopped, and zero above it. A batch that took no epoch reports no counts,
   // since the hop state still holds the last batch's.
   logic [MaxHops-1:0][19:0] status_edges;
+  vertex_count_t local_count_q;
 
   assign status_edges = epoch_taken_q ? hop_edges : '0;
+
+  // Register the table's count, which is settled long before the record
+  always_ff @(posedge clk_i) begin
+    local_count_q <= table_local_count_i;
+  end
 
   always_comb begin
     for (int unsigned hop = 0; hop <= MaxHops; hop++) begin
@@ -281,7 +291,7 @@ module gna_subgraph_cmd
       end else if (32'(hops_done) > hop) begin
         status_ids[hop] = hop_ids[hop];
       end else if ((32'(hops_done) == hop) && (hop <= 32'(cfg.hops))) begin
-        status_ids[hop] = table_local_count_i;
+        status_ids[hop] = local_count_q;
       end else begin
         status_ids[hop] = '0;
       end
@@ -400,7 +410,7 @@ module gna_subgraph_cmd
           if (!settled) begin
             settle_q <= settle_q + SettleWidth'(1);
           end else if (all_idle) begin
-            state_q <= ST_STATUS;
+            state_q <= fetch_failed_q ? ST_FINISH : ST_STATUS;
           end
         end
 
@@ -424,6 +434,9 @@ module gna_subgraph_cmd
         mem_stop_q <= 1'b1;
         settle_q <= '0;
         state_q <= ST_DRAIN;
+      end
+      if (fetch_error_late) begin
+        fetch_failed_q <= 1'b1;
       end
     end
   end
@@ -464,6 +477,7 @@ module gna_subgraph_cmd
       .data_err_addr_i  (data_err_addr),
       .invalid_i        (invalid_now),
       .abort_i          (abortable && abort_req),
+      .abort_pending_o  (abort_pending),
       .valid_o          (err_valid),
       .code_o           (err_code),
       .client_o         (err_client),
@@ -473,20 +487,23 @@ module gna_subgraph_cmd
   );
 
   // Interrupt
+  logic [1:0] irq_status_next;
+
   gna_cmd_irq #(
       .StatusOffset(SgRegIrqStatus),
       .EnableOffset(SgRegIrqEnable)
   ) u_irq (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .write_i (apb_write),
-      .addr_i  (paddr_i),
-      .wdata_i (pwdata_i[1:0]),
-      .done_i  (batch_done && !err_valid),
-      .error_i (batch_done && err_valid),
-      .status_o(irq_status),
-      .enable_o(irq_enable),
-      .irq_o   (irq_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .write_i      (apb_write),
+      .addr_i       (paddr_i),
+      .wdata_i      (pwdata_i[1:0]),
+      .done_i       (batch_done && !err_valid),
+      .error_i      (batch_done && err_valid),
+      .status_o     (irq_status),
+      .status_next_o(irq_status_next),
+      .enable_o     (irq_enable),
+      .irq_o        (irq_o)
   );
 
   // Memory settings
@@ -515,7 +532,6 @@ module gna_subgraph_cmd
   end
 
   assign mem_ctrl.stop = mem_stop_q;
-  assign mem_ctrl.test_mode = test_mode_i;
 
   // Performance counters
   logic [SgNumCounters-1:0][31:0] counters;
@@ -575,7 +591,9 @@ module gna_subgraph_cmd
       read_data = {
         20'd0, table_epoch_i, 2'd0, status_hop, table_sweep_i, ring_empty, err_valid, busy
       };
-      SgRegIrqStatus: read_data = {30'd0, irq_status};
+      // Read IRQ_STATUS as it stands in the access cycle, since the read
+      // data is taken one cycle earlier
+      SgRegIrqStatus: read_data = {30'd0, irq_status_next};
       SgRegIrqEnable: read_data = {30'd0, irq_enable};
       SgRegRingBaseLo: read_data = ring_base_lo;
       SgRegRingBaseHi: read_data = ring_base_hi;
@@ -603,8 +621,7 @@ module gna_subgraph_cmd
   assign ctrl.cfg = cfg;
   assign ctrl.stop = stop_q;
   assign ctrl.finish = finish && !stop_q;
-  assign ctrl.batch_end = status_done && epoch_taken_q;
-  assign ctrl.test_mode = test_mode_i;
+  assign ctrl.batch_end = batch_done && epoch_taken_q;
   assign ctrl.hops_done = hops_done;
   assign ctrl.hop_ids = hop_ids;
 
