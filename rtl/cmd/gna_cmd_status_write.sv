@@ -48,6 +48,7 @@ module gna_cmd_status_write
   assign wr.data = data_i;
   assign wr.strb = strb_i;
   assign wr.data_last = 1'b1;
+  assign wr.data_mark = '0;
 
   assign posted_o = active_i && (phase_q inside {PH_DATA, PH_WAIT});
   assign request_o = wr.req_valid;

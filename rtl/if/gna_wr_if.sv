@@ -14,6 +14,12 @@ interface gna_wr_if;
   beat_t                     data;
   strb_t                     strb;
   logic                      data_last;
+  logic  [  WrMarkWidth-1:0] data_mark;
+
+  // Each beat with its mark, a cycle after its transfer on W. Beats that a
+  // stop drops are never reported.
+  logic                      sent_valid;
+  logic  [  WrMarkWidth-1:0] sent_mark;
 
   // One response per request, in request order
   logic                      rsp_valid;
@@ -22,17 +28,19 @@ interface gna_wr_if;
   modport client(
       output req_valid, req_addr, req_beats_m1,
       input req_ready,
-      output data_valid, data, strb, data_last,
+      output data_valid, data, strb, data_last, data_mark,
       input data_ready,
-      input rsp_valid, rsp_err
+      input rsp_valid, rsp_err,
+      input sent_valid, sent_mark
   );
 
   modport mem(
       input req_valid, req_addr, req_beats_m1,
       output req_ready,
-      input data_valid, data, strb, data_last,
+      input data_valid, data, strb, data_last, data_mark,
       output data_ready,
-      output rsp_valid, rsp_err
+      output rsp_valid, rsp_err,
+      output sent_valid, sent_mark
   );
 
 endinterface

@@ -88,6 +88,9 @@ module gna_mem
   logic [NumWriters-1:0] wr_read;
   beat_t wr_read_data[NumWriters];
   strb_t wr_read_strb[NumWriters];
+  logic [WrMarkWidth-1:0] wr_read_mark[NumWriters];
+  logic [NumWriters-1:0] wr_sent_valid;
+  logic [WrMarkWidth-1:0] wr_sent_mark;
   logic [NumWriters-1:0] wr_buf_idle;
   logic [NumWriters-1:0] wr_rsp_valid;
   logic wr_rsp_err;
@@ -215,6 +218,7 @@ module gna_mem
       .data_i          (wr[WriterStatus].data),
       .strb_i          (wr[WriterStatus].strb),
       .data_last_i     (wr[WriterStatus].data_last),
+      .data_mark_i     (wr[WriterStatus].data_mark),
       .piece_valid_o   (wr_piece_valid[WriterStatus]),
       .piece_line_o    (wr_piece_line[WriterStatus]),
       .piece_beats_m1_o(wr_piece_beats_m1[WriterStatus]),
@@ -224,6 +228,7 @@ module gna_mem
       .read_i          (wr_read[WriterStatus]),
       .read_data_o     (wr_read_data[WriterStatus]),
       .read_strb_o     (wr_read_strb[WriterStatus]),
+      .read_mark_o     (wr_read_mark[WriterStatus]),
       .idle_o          (wr_buf_idle[WriterStatus])
   );
 
@@ -243,6 +248,7 @@ module gna_mem
       .data_i          (wr[WriterBack].data),
       .strb_i          (wr[WriterBack].strb),
       .data_last_i     (wr[WriterBack].data_last),
+      .data_mark_i     (wr[WriterBack].data_mark),
       .piece_valid_o   (wr_piece_valid[WriterBack]),
       .piece_line_o    (wr_piece_line[WriterBack]),
       .piece_beats_m1_o(wr_piece_beats_m1[WriterBack]),
@@ -252,6 +258,7 @@ module gna_mem
       .read_i          (wr_read[WriterBack]),
       .read_data_o     (wr_read_data[WriterBack]),
       .read_strb_o     (wr_read_strb[WriterBack]),
+      .read_mark_o     (wr_read_mark[WriterBack]),
       .idle_o          (wr_buf_idle[WriterBack])
   );
 
@@ -463,6 +470,7 @@ module gna_mem
       .read_o       (wr_read),
       .read_data_i  (wr_read_data),
       .read_strb_i  (wr_read_strb),
+      .read_mark_i  (wr_read_mark),
       .wdata_o      (m_axi_wdata_o),
       .wstrb_o      (m_axi_wstrb_o),
       .wlast_o      (m_axi_wlast_o),
@@ -477,6 +485,8 @@ module gna_mem
       .err_code_o   (wr_err_code),
       .err_client_o (wr_err_client),
       .err_addr_o   (wr_err_addr),
+      .sent_valid_o (wr_sent_valid),
+      .sent_mark_o  (wr_sent_mark),
       .perf_beat_o  (ctrl.wr_beat_valid),
       .idle_o       (wr_chan_idle)
   );
@@ -501,6 +511,12 @@ module gna_mem
   assign wr[WriterStatus].rsp_err = status_rsp_err_q;
   assign wr[WriterBack].rsp_valid = wr_rsp_valid[WriterBack];
   assign wr[WriterBack].rsp_err = wr_rsp_err;
+
+  // Report written beats
+  for (genvar w = 0; w < NumWriters; w++) begin : g_sent
+    assign wr[w].sent_valid = wr_sent_valid[w];
+    assign wr[w].sent_mark  = wr_sent_mark;
+  end
 
   // Delay write errors by one cycle, so that a read error and a write error taken at
   // the ports in one cycle reach the command unit together and the read error wins

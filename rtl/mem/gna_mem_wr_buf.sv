@@ -21,6 +21,7 @@ module gna_mem_wr_buf
     input  beat_t                     data_i,
     input  strb_t                     strb_i,
     input  logic                      data_last_i,
+    input  logic  [  WrMarkWidth-1:0] data_mark_i,
     output logic                      piece_valid_o,
     output logic  [    LineWidth-1:0] piece_line_o,
     output logic  [ReqBeatsWidth-1:0] piece_beats_m1_o,
@@ -30,6 +31,7 @@ module gna_mem_wr_buf
     input  logic                      read_i,
     output beat_t                     read_data_o,
     output strb_t                     read_strb_o,
+    output logic  [  WrMarkWidth-1:0] read_mark_o,
     output logic                      idle_o
 );
 
@@ -42,24 +44,42 @@ module gna_mem_wr_buf
 
   entry_t push_entry;
   entry_t head;
-  logic req_full;
+  logic unused_req_full;
   logic req_empty;
   logic req_push;
+  logic stopped_q;
+  logic discard;
+  logic req_room_q;
+  logic data_room_q;
+  logic [ReqCountWidth-1:0] req_count;
+  logic [ReqCountWidth-1:0] req_count_next;
+  logic [PtrWidth-1:0] write_ptr_next;
+  logic [PtrWidth-1:0] read_ptr_next;
   logic pop;
   logic second_q;
   logic [ReqCountWidth-1:0] complete_q;
   logic [PtrWidth-1:0] write_ptr_q;
   logic [PtrWidth-1:0] issue_ptr_q;
   logic [PtrWidth-1:0] read_ptr_q;
-  logic [PtrWidth-1:0] used;
   logic data_write;
   logic [BeatIndexWidth-1:0] unused_piece_start;
-  logic [ReqCountWidth-1:0] unused_req_count;
   logic [$clog2(BeatBytes)-1:0] unused_offset;
 
+  // Drop requests and beats in the cycle after a stop as well, since the
+  // readies below come from registers and see the stop a cycle late
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stopped_q <= 1'b0;
+    end else begin
+      stopped_q <= drop_i;
+    end
+  end
+
+  assign discard = drop_i || stopped_q;
+
   // Queue requests, or accept and drop them while the client is stopped
-  assign req_ready_o = rst_ni && (drop_i || !req_full);
-  assign req_push = req_valid_i && req_ready_o && !drop_i;
+  assign req_ready_o = rst_ni && (stopped_q || req_room_q);
+  assign req_push = req_valid_i && req_ready_o && !discard;
   assign {push_entry.line, unused_offset} = req_addr_i;
   assign push_entry.beats_m1 = req_beats_m1_i;
 
@@ -72,29 +92,41 @@ module gna_mem_wr_buf
       .flush_i(drop_i),
       .push_i (req_push),
       .wdata_i(push_entry),
-      .full_o (req_full),
+      .full_o (unused_req_full),
       .pop_i  (pop),
       .rdata_o(head),
       .empty_o(req_empty),
-      .count_o(unused_req_count)
+      .count_o(req_count)
   );
 
+  // Register the request room for the next cycle. The stop arrives late, so
+  // it only picks between the room after a flush and the room without one.
+  assign req_count_next = req_count + ReqCountWidth'(req_valid_i && req_ready_o && !stopped_q)
+      - ReqCountWidth'(pop);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      req_room_q <= 1'b1;
+    end else begin
+      req_room_q <= drop_i || (req_count_next != ReqCountWidth'(ReqDepth));
+    end
+  end
+
   // Buffer data beats, or accept and drop them while stopped
-  assign used = write_ptr_q - read_ptr_q;
-  assign data_ready_o = rst_ni && (drop_i || (used != PtrWidth'(Depth)));
-  assign data_write = data_valid_i && data_ready_o && !drop_i;
+  assign data_ready_o = rst_ni && (stopped_q || data_room_q);
+  assign data_write   = data_valid_i && data_ready_o && !discard;
 
   gna_ram_1r1w #(
       .Depth(Depth),
-      .Width(BeatWidth + BeatBytes)
+      .Width(BeatWidth + BeatBytes + WrMarkWidth)
   ) u_data (
       .clk_i  (clk_i),
       .we_i   (data_write),
       .waddr_i(write_ptr_q[PtrWidth-2:0]),
-      .wdata_i({data_i, strb_i}),
+      .wdata_i({data_i, strb_i, data_mark_i}),
       .re_i   (read_i),
       .raddr_i(read_ptr_q[PtrWidth-2:0]),
-      .rdata_o({read_data_o, read_strb_o})
+      .rdata_o({read_data_o, read_strb_o, read_mark_o})
   );
 
   // Split the head burst at the page boundary
@@ -130,22 +162,22 @@ module gna_mem_wr_buf
   end
 
   // Move the pointers; a drop rewinds the write pointer to the issued data
+  assign write_ptr_next = write_ptr_q + PtrWidth'(data_valid_i && data_ready_o && !stopped_q);
+  assign read_ptr_next  = read_ptr_q + PtrWidth'(read_i);
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       write_ptr_q <= '0;
       issue_ptr_q <= '0;
       read_ptr_q  <= '0;
+      data_room_q <= 1'b1;
     end else begin
-      if (drop_i) begin
-        write_ptr_q <= issue_ptr_q;
-      end else if (data_write) begin
-        write_ptr_q <= write_ptr_q + 1'b1;
-      end
+      write_ptr_q <= drop_i ? issue_ptr_q : write_ptr_next;
+      read_ptr_q <= read_ptr_next;
+      data_room_q <= drop_i ? ((issue_ptr_q - read_ptr_next) != PtrWidth'(Depth))
+          : ((write_ptr_next - read_ptr_next) != PtrWidth'(Depth));
       if (piece_grant_i) begin
         issue_ptr_q <= issue_ptr_q + PtrWidth'(piece_beats_m1_o) + 1'b1;
-      end
-      if (read_i) begin
-        read_ptr_q <= read_ptr_q + 1'b1;
       end
     end
   end

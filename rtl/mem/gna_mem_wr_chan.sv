@@ -22,6 +22,7 @@ module gna_mem_wr_chan
     output logic       [   NumClients-1:0] read_o,
     input  beat_t                          read_data_i  [NumClients],
     input  strb_t                          read_strb_i  [NumClients],
+    input  logic       [  WrMarkWidth-1:0] read_mark_i  [NumClients],
     output beat_t                          wdata_o,
     output strb_t                          wstrb_o,
     output logic                           wlast_o,
@@ -36,6 +37,8 @@ module gna_mem_wr_chan
     output err_code_e                      err_code_o,
     output client_e                        err_client_o,
     output addr_t                          err_addr_o,
+    output logic       [   NumClients-1:0] sent_valid_o,
+    output logic       [  WrMarkWidth-1:0] sent_mark_o,
     output logic                           perf_beat_o,
     output logic                           idle_o
 );
@@ -72,6 +75,8 @@ module gna_mem_wr_chan
   logic consume;
   logic fetch;
   logic w_valid_q;
+  wr_client_e w_client_q;
+  logic [WrMarkWidth-1:0] w_mark_q;
 
   logic b_valid_q;
   logic [1:0] b_resp_q;
@@ -177,9 +182,34 @@ module gna_mem_wr_chan
 
   always_ff @(posedge clk_i) begin
     if (consume) begin
-      wdata_o <= read_data_i[pending_client_q];
-      wstrb_o <= read_strb_i[pending_client_q];
-      wlast_o <= pending_last_q;
+      wdata_o  <= read_data_i[pending_client_q];
+      wstrb_o  <= read_strb_i[pending_client_q];
+      wlast_o  <= pending_last_q;
+      w_mark_q <= read_mark_i[pending_client_q];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      w_client_q <= WR_STATUS;
+    end else if (consume) begin
+      w_client_q <= pending_client_q;
+    end
+  end
+
+  // Report each beat to its client a cycle after its transfer
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      sent_valid_o <= '0;
+    end else begin
+      sent_valid_o <= '0;
+      sent_valid_o[w_client_q] <= w_valid_q && wready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_valid_q && wready_i) begin
+      sent_mark_o <= w_mark_q;
     end
   end
 
@@ -239,6 +269,6 @@ module gna_mem_wr_chan
   end
 
   assign idle_o = !issue_valid_q && data_empty && resp_empty && !pending_q && !w_valid_q && !b_valid_q
-      && (rsp_valid_o == '0);
+      && (rsp_valid_o == '0) && (sent_valid_o == '0);
 
 endmodule

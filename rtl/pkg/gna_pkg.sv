@@ -19,6 +19,11 @@ package gna_pkg;
 
   // Memory interface writers and the widths of their arbitration settings
   localparam int unsigned MemWriters = 2;
+  localparam int unsigned WrMarkWidth = 2;
+
+  // Write beat marks of the last row and the last bitmap of a tile
+  localparam int unsigned TileRowsMark = 0;
+  localparam int unsigned TileBitmapMark = 1;
   localparam int unsigned MemShareWidth = 8;
   localparam int unsigned MemQuotaWidth = 7;
 

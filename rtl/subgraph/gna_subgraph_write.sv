@@ -677,6 +677,7 @@ module gna_subgraph_write
   assign wr.data = out_head.data;
   assign wr.strb = out_head.strb;
   assign wr.data_last = out_head.last;
+  assign wr.data_mark = '0;
 
   // Addresses and hops of the bursts awaiting their responses
   // The memory interface drops the bursts that a stopped batch has not yet

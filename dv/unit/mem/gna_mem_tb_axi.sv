@@ -82,6 +82,7 @@ module gna_mem_tb_axi
   int unsigned region_reads[8];
   longint unsigned r_beats[8];
   longint unsigned w_beats;
+  line_t w_lines[$];
   longint unsigned ar_beats[8];
   longint unsigned aw_beats[8];
   int unsigned max_reads;
@@ -120,6 +121,7 @@ module gna_mem_tb_axi
   function automatic void clear();
     reads.delete();
     aw_queue.delete();
+    w_lines.delete();
     b_queue.delete();
     id_busy = '0;
     current = -1;
@@ -248,6 +250,7 @@ module gna_mem_tb_axi
           line = aw_queue[0].line + line_t'(w_beat);
           mask = strobe_mask(wstrb_i);
           w_beats++;
+          w_lines.push_back(line);
           if (wstrb_i != write_strb(line)) fail($sformatf("W strobes wrong at line %h", line));
           if ((wdata_i & mask) != (write_data(line) & mask)) begin
             fail($sformatf("W data wrong at line %h", line));

@@ -218,11 +218,13 @@ module gna_mem_tb_bench
   end
 
   // Client handshake signals as vectors
-  logic [NumReaders-1:0] rd_valid_mon;
-  logic [NumReaders-1:0] rd_ready_mon;
-  logic [NumWriters-1:0] wr_valid_mon;
-  logic [NumWriters-1:0] wr_data_mon;
-  logic [NumWriters-1:0] wr_ready_mon;
+  logic [ NumReaders-1:0] rd_valid_mon;
+  logic [ NumReaders-1:0] rd_ready_mon;
+  logic [ NumWriters-1:0] wr_valid_mon;
+  logic [ NumWriters-1:0] wr_data_mon;
+  logic [ NumWriters-1:0] wr_ready_mon;
+  logic [ NumWriters-1:0] wr_sent_mon;
+  logic [WrMarkWidth-1:0] wr_sent_mark_mon[NumWriters];
 
   for (genvar c = 0; c < NumReaders; c++) begin : g_rd_mon
     assign rd_valid_mon[c] = rd_if[c].req_valid;
@@ -231,8 +233,10 @@ module gna_mem_tb_bench
 
   for (genvar c = 0; c < NumWriters; c++) begin : g_wr_mon
     assign wr_valid_mon[c] = wr_if[c].req_valid;
-    assign wr_data_mon[c]  = wr_if[c].data_valid;
+    assign wr_data_mon[c] = wr_if[c].data_valid;
     assign wr_ready_mon[c] = wr_if[c].req_ready || wr_if[c].data_ready;
+    assign wr_sent_mon[c] = wr_if[c].sent_valid;
+    assign wr_sent_mark_mon[c] = wr_if[c].sent_mark;
   end
 
   // Read clients
@@ -385,6 +389,7 @@ module gna_mem_tb_bench
       wr_if[c].data = '0;
       wr_if[c].strb = '0;
       wr_if[c].data_last = 1'b0;
+      wr_if[c].data_mark = '0;
       next_line = region_base(Region);
     end
 
@@ -466,6 +471,7 @@ module gna_mem_tb_bench
             wr_if[c].data <= write_data(line);
             wr_if[c].strb <= write_strb(line);
             wr_if[c].data_last <= (beat + 1 == data_q[0].beats);
+            wr_if[c].data_mark <= write_mark(line);
           end else begin
             wr_if[c].data_valid <= 1'b0;
           end
@@ -574,6 +580,34 @@ module gna_mem_tb_bench
   longint unsigned port_ar[NumReaders];
   int unsigned port_in_use;
   int unsigned peak_in_use;
+
+  // Match each written-beat report with the W transfer of the cycle before,
+  // its writer and the mark the writer handed over with the beat
+  longint unsigned sent_beats;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (!$onehot0(wr_sent_mon)) fail($sformatf("one beat reported to writers %b", wr_sent_mon));
+      for (int c = 0; c < NumWriters; c++) begin
+        if (wr_sent_mon[c]) begin
+          if (u_axi.w_lines.size() == 0) begin
+            fail($sformatf("writer %0d beat reported without a W transfer", c));
+          end else begin
+            line_t line;
+            line = u_axi.w_lines.pop_front();
+            sent_beats++;
+            if (region_of(line) != ((c == WR_STATUS) ? StatusRegion : BackRegion)) begin
+              fail($sformatf("writer %0d reported the beat of line %h", c, line));
+            end
+            if (wr_sent_mark_mon[c] != write_mark(line)) begin
+              fail($sformatf(
+                   "writer %0d line %h reported with mark %0d", c, line, wr_sent_mark_mon[c]));
+            end
+          end
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && ctrl.rd_beat_valid) perf_rd[ctrl.rd_beat_client]++;
@@ -714,6 +748,10 @@ module gna_mem_tb_bench
     end
     if (perf_wr != u_axi.w_beats) begin
       fail($sformatf("%s: perf write beats %0d, W beats %0d", phase, perf_wr, u_axi.w_beats));
+    end
+    if (sent_beats != u_axi.w_beats) begin
+      fail($sformatf("%s: beats reported written %0d, W beats %0d", phase, sent_beats, u_axi.w_beats
+           ));
     end
   endtask
 
@@ -899,6 +937,7 @@ module gna_mem_tb_bench
     rd_reports = 0;
     wr_reports = 0;
     perf_wr = 0;
+    sent_beats = 0;
     perf_rd = '{default: 0};
     perf_ar = '{default: 0};
     port_ar = '{default: 0};
@@ -1003,6 +1042,7 @@ module gna_mem_tb_bench
         perf_ar[c] = port_ar[c];
       end
       perf_wr = u_axi.w_beats;
+      sent_beats = u_axi.w_beats;
       traffic_phase($sformatf("after reset %0d", round), 1500);
     end
 

@@ -71,6 +71,10 @@ package gna_mem_tb_pkg;
     return {mix({line, 30'h1F1}), h};
   endfunction
 
+  function automatic logic [WrMarkWidth-1:0] write_mark(line_t line);
+    return WrMarkWidth'(mix({line, 30'h1F2}));
+  endfunction
+
   function automatic logic [1:0] write_resp(line_t line);
     logic [31:0] h;
     h = mix({line, 30'h0E7});
