@@ -611,6 +611,7 @@ module gna_comb
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
       .flush_i                (out_flush),
+      .start_i                (out_start),
       .stop_i                 (out_stop),
       .bypass_i               (out_bypass),
       .bitmap_en_i            (out_cfg.out_bitmap_en),
@@ -656,6 +657,9 @@ module gna_comb
       .strb_o                 (mem_wr.strb),
       .data_last_o            (mem_wr.data_last),
       .data_bitmap_o          (data_bitmap),
+      .data_mark_o            (mem_wr.data_mark),
+      .sent_valid_i           (mem_wr.sent_valid),
+      .sent_mark_i            (mem_wr.sent_mark),
       .tile_done_o            (ctrl.comb_tile_done),
       .idle_o                 (out_idle)
   );

@@ -18,6 +18,7 @@ module gna_comb_out
     input  logic                               clk_i,
     input  logic                               rst_ni,
     input  logic                               flush_i,
+    input  logic                               start_i,
     input  logic                               stop_i,
     input  logic                               bypass_i,
     input  logic                               bitmap_en_i,
@@ -68,6 +69,9 @@ module gna_comb_out
     output strb_t                              strb_o,
     output logic                               data_last_o,
     output logic                               data_bitmap_o,
+    output logic  [      WrMarkWidth-1:0]      data_mark_o,
+    input  logic                               sent_valid_i,
+    input  logic  [      WrMarkWidth-1:0]      sent_mark_i,
     output logic                               tile_done_o,
     output logic                               idle_o
 );
@@ -92,6 +96,67 @@ module gna_comb_out
 
   // Credits keep the FIFOs below from filling, and their own checker flags a push when full
   /* verilator lint_off PINCONNECTEMPTY */
+
+  // Register the pass settings and the stop, since their ports have half a
+  // period and each reaches an output through the request logic
+  logic                 bypass_q;
+  logic                 bitmap_en_q;
+  logic [OutputWidth:0] outputs_q;
+  logic [         31:0] out_stride_q;
+  logic                 stop_q;
+  logic                 stopped_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      bypass_q     <= 1'b0;
+      bitmap_en_q  <= 1'b0;
+      outputs_q    <= '0;
+      out_stride_q <= '0;
+      stop_q       <= 1'b0;
+    end else begin
+      bypass_q     <= bypass_i;
+      bitmap_en_q  <= bitmap_en_i;
+      outputs_q    <= outputs_i;
+      out_stride_q <= out_stride_i;
+      stop_q       <= stop_i;
+    end
+  end
+
+  // Note a stop until the next pass starts
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || start_i) begin
+      stopped_q <= 1'b0;
+    end else if (stop_i) begin
+      stopped_q <= 1'b1;
+    end
+  end
+
+  // Take the vertices through a register slice
+  logic                vertex_valid_q;
+  logic                vertex_first_q;
+  logic [Dim-1:0][7:0] vertex_data_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      vertex_valid_q <= 1'b0;
+    end else begin
+      vertex_valid_q <= vertex_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      vertex_first_q <= 1'b0;
+    end else if (vertex_valid_i) begin
+      vertex_first_q <= vertex_first_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (vertex_valid_i) begin
+      vertex_data_q <= vertex_data_i;
+    end
+  end
 
   // Queue the group descriptors
   desc_t desc_head;
@@ -126,43 +191,50 @@ module gna_comb_out
   );
 
   assign desc_room_o = !desc_full;
-  assign desc_pop    = vertex_valid_i && vertex_first_i;
-  assign desc        = vertex_first_i ? desc_head : desc_q;
+  assign desc_pop    = vertex_valid_q && vertex_first_q;
+  assign desc        = vertex_first_q ? desc_head : desc_q;
 
   // Step the vertex addresses
   localparam int unsigned RowLowWidth = AddrWidth / 2;
   localparam int unsigned RowHighWidth = AddrWidth - RowLowWidth;
 
-  addr_t                    row_addr_q;
-  addr_t                    map_addr_q;
-  logic  [   TileWidth-1:0] offset_q;
-  logic  [  CountWidth-1:0] index_q;
-  addr_t                    row_addr;
-  addr_t                    map_addr;
-  logic  [   TileWidth-1:0] offset;
-  logic  [  CountWidth-1:0] index;
-  logic  [   RowLowWidth:0] row_low;
-  logic  [RowHighWidth-1:0] row_high;
-  logic  [RowHighWidth-1:0] row_high_carry;
-  addr_t                    row_step;
+  addr_t                  row_next_q;
+  addr_t                  map_addr_q;
+  logic  [ TileWidth-1:0] offset_q;
+  logic  [CountWidth-1:0] index_q;
+  logic  [ AddrWidth-1:5] row_addr;
+  addr_t                  map_addr;
+  logic  [ TileWidth-1:0] offset;
+  logic  [CountWidth-1:0] index;
+  addr_t                  row_step_first;
+  addr_t                  row_step_next;
 
   // Add the stride in halves, the high half for either carry of the low half
-  assign row_low = {1'b0, row_addr_q[RowLowWidth-1:0]} + {1'b0, out_stride_i[RowLowWidth-1:0]};
-  assign row_high = row_addr_q[AddrWidth-1:RowLowWidth]
-      + RowHighWidth'(out_stride_i[31:RowLowWidth]);
-  assign row_high_carry = row_addr_q[AddrWidth-1:RowLowWidth]
-      + RowHighWidth'(out_stride_i[31:RowLowWidth]) + RowHighWidth'(1);
-  assign row_step = {row_low[RowLowWidth] ? row_high_carry : row_high, row_low[RowLowWidth-1:0]};
+  function automatic addr_t add_stride(addr_t addr, logic [31:0] stride);
+    logic [RowLowWidth:0] low;
+    logic [RowHighWidth-1:0] high;
+    logic [RowHighWidth-1:0] high_carry;
+    low = {1'b0, addr[RowLowWidth-1:0]} + {1'b0, stride[RowLowWidth-1:0]};
+    high = addr[AddrWidth-1:RowLowWidth] + RowHighWidth'(stride[31:RowLowWidth]);
+    high_carry = addr[AddrWidth-1:RowLowWidth] + RowHighWidth'(stride[31:RowLowWidth])
+        + RowHighWidth'(1);
+    return {low[RowLowWidth] ? high_carry : high, low[RowLowWidth-1:0]};
+  endfunction
 
-  assign row_addr = vertex_first_i ? desc_head.row_addr : row_step;
-  assign map_addr = vertex_first_i ? desc_head.bitmap_addr : map_addr_q + addr_t'(8);
-  assign offset = vertex_first_i ? desc_head.offset : offset_q + 1'b1;
-  assign index = vertex_first_i ? '0 : index_q + 1'b1;
+  // Step the address a vertex ahead from both sources, which keeps the adders
+  // off the row queue and the descriptor select after them
+  assign row_step_first = add_stride(desc_head.row_addr, out_stride_q);
+  assign row_step_next = add_stride(row_next_q, out_stride_q);
+
+  assign row_addr = vertex_first_q ? desc_head.row_addr[AddrWidth-1:5] : row_next_q[AddrWidth-1:5];
+  assign map_addr = vertex_first_q ? desc_head.bitmap_addr : map_addr_q + addr_t'(8);
+  assign offset = vertex_first_q ? desc_head.offset : offset_q + 1'b1;
+  assign index = vertex_first_q ? '0 : index_q + 1'b1;
 
   always_ff @(posedge clk_i) begin
-    if (vertex_valid_i) begin
+    if (vertex_valid_q) begin
       desc_q     <= desc;
-      row_addr_q <= row_addr;
+      row_next_q <= vertex_first_q ? row_step_first : row_step_next;
       map_addr_q <= map_addr;
       offset_q   <= offset;
       index_q    <= index;
@@ -176,13 +248,13 @@ module gna_comb_out
   logic                 nonzero;
   logic                 vertex_end;
 
-  assign channels_left = outputs_i - ((OutputWidth + 1)'(desc.col_block) << $clog2(Dim));
+  assign channels_left = outputs_q - ((OutputWidth + 1)'(desc.col_block) << $clog2(Dim));
   assign narrow        = channels_left < (OutputWidth + 1)'(Dim);
   assign vertex_end    = (index + 1'b1) == desc.count;
 
   always_comb begin
     for (int i = 0; i < Dim; i++) begin
-      byte_used[i] = (vertex_data_i[i] != '0) && (!narrow || (i < Dim / 2));
+      byte_used[i] = (vertex_data_q[i] != '0) && (!narrow || (i < Dim / 2));
     end
   end
   assign nonzero = |byte_used;
@@ -198,7 +270,7 @@ module gna_comb_out
   logic                          row_tile_last;
   logic [         HalfWidth-1:0] row_data;
 
-  assign row_push = vertex_valid_i && !bypass_i;
+  assign row_push = vertex_valid_q && !bypass_q;
 
   gna_fifo #(
       .Width(RowEntryWidth),
@@ -209,7 +281,7 @@ module gna_comb_out
       .flush_i(flush_i),
       .push_i(row_push),
       .wdata_i({
-        row_addr[AddrWidth-1:6], row_addr[5], narrow, desc.tile_last && vertex_end, vertex_data_i
+        row_addr[AddrWidth-1:6], row_addr[5], narrow, desc.tile_last && vertex_end, vertex_data_q
       }),
       .full_o(),
       .pop_i(row_pop),
@@ -235,12 +307,12 @@ module gna_comb_out
     if (!rst_ni || flush_i) begin
       map_valid_q <= 1'b0;
     end else begin
-      map_valid_q <= vertex_valid_i && !bypass_i && bitmap_en_i;
+      map_valid_q <= vertex_valid_q && !bypass_q && bitmap_en_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (vertex_valid_i) begin
+    if (vertex_valid_q) begin
       map_nonzero_q   <= nonzero;
       map_first_q     <= desc.col_block == '0;
       map_last_q      <= desc.last_block;
@@ -260,7 +332,7 @@ module gna_comb_out
       .we_i   (map_valid_q && !map_last_q),
       .waddr_i(map_offset_q),
       .wdata_i(map_merged),
-      .re_i   (vertex_valid_i && !bypass_i && bitmap_en_i),
+      .re_i   (vertex_valid_q && !bypass_q && bitmap_en_q),
       .raddr_i(AbcAddrWidth'(offset)),
       .rdata_o(map_rdata)
   );
@@ -290,11 +362,11 @@ module gna_comb_out
   logic  [                      7:0][MapWidth-1:0] map_out_maps;
   logic                                            map_out_tile_last;
 
-  assign line_valid     = bypass_i ? bypass_map_valid_i : (map_valid_q && map_last_q);
-  assign line_addr      = bypass_i ? bypass_map_addr_i : map_line_addr_q;
-  assign line_map       = bypass_i ? bypass_map_i : map_merged;
-  assign line_end       = bypass_i ? bypass_map_end_i : map_end_q;
-  assign line_tile_last = bypass_i ? bypass_map_tile_last_i : map_tile_last_q;
+  assign line_valid     = bypass_q ? bypass_map_valid_i : (map_valid_q && map_last_q);
+  assign line_addr      = bypass_q ? bypass_map_addr_i : map_line_addr_q;
+  assign line_map       = bypass_q ? bypass_map_i : map_merged;
+  assign line_end       = bypass_q ? bypass_map_end_i : map_end_q;
+  assign line_tile_last = bypass_q ? bypass_map_tile_last_i : map_tile_last_q;
 
   always_comb begin
     line_mask = line_mask_q;
@@ -401,7 +473,7 @@ module gna_comb_out
   logic [LineWidth-1:0] beat_line;
   logic [Dim-1:0] half_strb;
 
-  assign rows_ready = bypass_i ? !bypass_empty : !row_empty;
+  assign rows_ready = bypass_q ? !bypass_empty : !row_empty;
 
   always_comb begin
     if (waiting_q) begin
@@ -413,11 +485,11 @@ module gna_comb_out
     end
   end
 
-  assign req_valid_o    = !stop_i && !queue_full && (rows_ready || !map_empty);
+  assign req_valid_o    = !stop_q && !queue_full && (rows_ready || !map_empty);
   assign req_beats_m1_o = '0;
   assign queue_push     = req_valid_o && req_ready_i;
-  assign row_pop        = queue_push && !pick_map && !bypass_i;
-  assign bypass_pop     = queue_push && !pick_map && bypass_i;
+  assign row_pop        = queue_push && !pick_map && !bypass_q;
+  assign bypass_pop     = queue_push && !pick_map && bypass_q;
   assign map_pop        = queue_push && pick_map;
 
   always_ff @(posedge clk_i) begin
@@ -447,7 +519,7 @@ module gna_comb_out
         beat_data[64*i+:64] = 64'(map_out_maps[i]);
         beat_strb[8*i+:8]   = {8{map_out_mask[i]}};
       end
-    end else if (bypass_i) begin
+    end else if (bypass_q) begin
       beat_line      = bypass_out_line;
       beat_tile_last = bypass_out_tile_last;
       beat_data      = bypass_out_data;
@@ -492,26 +564,37 @@ module gna_comb_out
   assign {data_bitmap_o, data_tile_last, strb_o, data_o} = queue_head;
   assign data_last_o = 1'b1;
 
-  // A tile is done when its last row beat and its last bitmap beat are taken
+  // Mark the last row beat and the last bitmap beat of each tile
+  always_comb begin
+    data_mark_o = '0;
+    data_mark_o[TileRowsMark] = data_tile_last && !data_bitmap_o;
+    data_mark_o[TileBitmapMark] = data_tile_last && data_bitmap_o;
+  end
+
+  // Count a tile once its last row beat and its last bitmap beat are written.
+  // Beats are written in the order they are handed over, and a stop drops
+  // only beats that follow every written one, so a tile with a dropped beat
+  // never completes. The counts outlive the stop, since beats issued before it
+  // are still written, and a pass start clears what a stop left unpaired.
   logic [1:0] row_tiles_q;
   logic [1:0] map_tiles_q;
 
-  assign row_tile_done = data_valid_o && data_ready_i && data_tile_last && !data_bitmap_o;
-  assign map_tile_done = data_valid_o && data_ready_i && data_tile_last && data_bitmap_o;
-  assign tile_done_o   = (row_tiles_q != '0) && (!bitmap_en_i || (map_tiles_q != '0));
+  assign row_tile_done = sent_valid_i && sent_mark_i[TileRowsMark];
+  assign map_tile_done = sent_valid_i && sent_mark_i[TileBitmapMark];
+  assign tile_done_o   = (row_tiles_q != '0) && (!bitmap_en_q || (map_tiles_q != '0));
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || flush_i) begin
+    if (!rst_ni || start_i) begin
       row_tiles_q <= '0;
       map_tiles_q <= '0;
     end else begin
       row_tiles_q <= row_tiles_q + 2'(row_tile_done) - 2'(tile_done_o);
-      map_tiles_q <= map_tiles_q + 2'(map_tile_done) - 2'(tile_done_o && bitmap_en_i);
+      map_tiles_q <= map_tiles_q + 2'(map_tile_done) - 2'(tile_done_o && bitmap_en_q);
     end
   end
 
   assign idle_o = desc_empty && row_empty && map_empty && bypass_empty && queue_empty
-               && !map_valid_q && (line_mask_q == '0) && (row_tiles_q == '0)
-               && (map_tiles_q == '0);
+               && !vertex_valid_q && !map_valid_q && (line_mask_q == '0) && !tile_done_o
+               && (stopped_q || ((row_tiles_q == '0) && (map_tiles_q == '0)));
 
 endmodule

@@ -131,7 +131,7 @@ module gna_top
   assign abc_en = in_reset || pass_event || !ctrl.abc_idle || tile.open_valid || abc_wr.valid
       || abc_rd.rd_valid || abc_rd.release_valid;
   assign comb_en = in_reset || pass_event || !ctrl.comb_idle || abc_rd.tile_valid
-      || mem_rd[RD_WEIGHT].rsp_valid || mem_wr[WR_BACK].rsp_valid;
+      || mem_rd[RD_WEIGHT].rsp_valid || mem_wr[WR_BACK].rsp_valid || mem_wr[WR_BACK].sent_valid;
 
   gna_clock_gate u_cmd_gate (
       .clk_i    (clk_i),
