@@ -19,3 +19,4 @@ rtl/comb/gna_comb_skew_checker.sv
 rtl/comb/gna_comb_pe_checker.sv
 rtl/comb/gna_comb_hold_checker.sv
 rtl/top/gna_top_checker.sv
+rtl/top/gna_tile_count_checker.sv

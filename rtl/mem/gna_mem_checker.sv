@@ -53,7 +53,8 @@ module gna_mem_checker
     input logic                                             m_axi_wlast_o,
     input logic                                             m_axi_wvalid_o,
     input logic                                             m_axi_wready_i,
-    input logic                                             m_axi_bready_o
+    input logic                                             m_axi_bready_o,
+    input logic       [  NumWriters-1:0]                    wr_sent_valid
 );
 
   localparam int unsigned PageLineWidth = 12 - $clog2(BeatBytes);
@@ -309,6 +310,20 @@ module gna_mem_checker
       !m_axi_arvalid_o && !m_axi_awvalid_o && !m_axi_wvalid_o && !m_axi_rready_o && !m_axi_bready_o)
   else $error("gna_mem: AXI handshake signal high in reset");
 
+  // Report each W transfer to exactly one writer in the next cycle, and nothing else
+  sent_follows_w :
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) (wr_sent_valid != '0) |-> $past(
+      m_axi_wvalid_o && m_axi_wready_i
+  ))
+  else $error("gna_mem: written beat reported without a W transfer");
+
+  w_reported_once :
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
+      m_axi_wvalid_o && m_axi_wready_i |=> $onehot(
+      wr_sent_valid
+  ))
+  else $error("gna_mem: W transfer reported to %b", wr_sent_valid);
+
 endmodule
 
 bind gna_mem gna_mem_checker #(
@@ -359,5 +374,6 @@ bind gna_mem gna_mem_checker #(
     .m_axi_wlast_o    (m_axi_wlast_o),
     .m_axi_wvalid_o   (m_axi_wvalid_o),
     .m_axi_wready_i   (m_axi_wready_i),
-    .m_axi_bready_o   (m_axi_bready_o)
+    .m_axi_bready_o   (m_axi_bready_o),
+    .wr_sent_valid    (wr_sent_valid)
 );

@@ -201,7 +201,7 @@ bind gna_top gna_top_checker #(
                    || abc_rd.release_valid || abc_rd.tile_ready && abc_rd.tile_valid),
     .comb_en(comb_en),
     .comb_inputs  (ctrl.pass_start || abc_rd.tile_valid || mem_rd[RD_WEIGHT].rsp_valid
-                   || mem_wr[WR_BACK].rsp_valid),
+                   || mem_wr[WR_BACK].rsp_valid || mem_wr[WR_BACK].sent_valid),
     .mem_en(mem_en),
     .mem_inputs   (mem_rd[RD_DESC].req_valid || mem_rd[RD_EDGE].req_valid
                    || mem_rd[RD_GATHER].req_valid || mem_rd[RD_WEIGHT].req_valid
