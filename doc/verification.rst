@@ -60,6 +60,14 @@ with the command unit's, two cycles later, so a unit clock gate that closes too
 early fails a case. It also checks that a pass and a drain last until the units
 have seen their start and stop.
 
+The tile count checker follows the write-back beats from the combination
+engine's write port to W on its own. It drops a beat taken in a stop or in the
+cycle after one, and at a stop it drops every kept beat that has no write
+address granted yet. Each tile that the engine counts must then have had its
+last row, and with bitmaps its last bitmap, transferred on W in the same pass.
+The memory interface's checker asserts that each W transfer is reported to
+exactly one writer in the next cycle.
+
 The combination engine's checkers follow the hold of its array. Every
 processing element keeps its registers and reports no enable while held, every
 copy of the hold agrees with the others and with the scheduler's weight wait
@@ -115,8 +123,10 @@ interface at its client and AXI ports, with four readers (the GNN engine's
 shape) and three (the subgraph engine's) side by side. Beside data, order,
 splits, quotas, shares, stop and reset, it checks that every read error report
 carries the tag of the failing read, that the read IDs reported in use match
-the AXI ports in every cycle, and that the read address and beat events match
-the transfers of each reader. ``dv/unit/fifo/`` drives random pushes,
+the AXI ports in every cycle, that the read address and beat events match
+the transfers of each reader, and that each W transfer is reported to its own
+writer in the next cycle with the mark that writer gave the beat.
+``dv/unit/fifo/`` drives random pushes,
 pops and flushes into four sizes of ``gna_fifo``, both arrangements included,
 and compares its outputs with a reference queue every cycle. A last phase sweeps
 each FIFO's fill level from empty to full and back, pushing, popping and doing
