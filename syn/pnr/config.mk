@@ -103,8 +103,8 @@ align_macros = gna_gather gna_comb_out gna_comb_wbuf gna_edge gna_sched \
 
 # Units whose regfile macros get an M5 blockage over the strip between their
 # M4 pins and obstruction before global routing
-block_pin_strips = gna_gather gna_comb_wbuf gna_edge gna_subgraph_table gna_subgraph_write \
-  gna_subgraph_fetch
+block_pin_strips = gna_gather gna_comb_wbuf gna_comb_out gna_edge gna_subgraph_table \
+  gna_subgraph_write gna_subgraph_fetch
 
 # Hold repair aims 20 ps past zero in gna_gather, where detailed routing
 # moved the hold of a register's path into a fakeram7 data pin by over 12 ps
