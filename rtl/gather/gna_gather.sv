@@ -17,6 +17,17 @@ module gna_gather
   localparam int unsigned MissDepth = 16;
   localparam int unsigned MissCountWidth = $clog2(MissDepth + 1);
   localparam int unsigned FillDepth = 2;
+  localparam int unsigned OfferDepth = 2;
+
+  // Request as the scheduler offers it
+  typedef struct packed {
+    logic [CoreWidth-1:0]    core;
+    logic [AccSlotWidth-1:0] slot;
+    logic [SourceWidth-1:0]  source;
+    logic [SegmentWidth-1:0] segment;
+    logic [3:0]              mask;
+    coef_t                   coef;
+  } offer_t;
 
   // Request as it moves down the lookup pipeline
   typedef struct packed {
@@ -37,6 +48,11 @@ module gna_gather
   logic [31-$clog2(BlockBytes):0] stride_q;
   row_addr_t feat_base_q;
 
+  offer_t offer_in;
+  offer_t offer;
+  logic offer_full;
+  logic offer_empty;
+  logic lookup_ready;
   logic accept;
   lookup_t request;
   logic [BankWidth-1:0] request_base;
@@ -86,8 +102,17 @@ module gna_gather
   logic [MissCountWidth-1:0] miss_count;
   logic miss_idle;
 
-  logic r1_valid_q;
   miss_tag_t rsp_tag;
+  logic r0_valid_q;
+  ctx_t r0_ctx_q;
+  logic [BlockWidth-1:0] r0_first_q;
+  logic [AccSlotWidth-1:0] r0_slot_q;
+  logic [CoreWidth-1:0] r0_core_q;
+  coef_t r0_coef_q;
+  logic [BlockWidth-1:0] r0_index_q;
+  beat_t r0_data_q;
+  logic r0_err_q;
+  logic r1_valid_q;
   ctx_t r1_ctx_q;
   logic [BlockWidth-1:0] r1_first_q;
   logic [AccSlotWidth-1:0] r1_slot_q;
@@ -220,25 +245,56 @@ module gna_gather
     end
   end
 
-  // Place the request in the window
-  assign request_base = BankWidth'(greq.source[BankWidth-1:0] << slot_log2_q);
+  // Queue offered requests in two entries, so that ready comes from a register and a request
+  // still enters every cycle. The queue empties on a stop, as the lookup pipeline does.
   always_comb begin
-    request.core = greq.core;
-    request.slot = greq.slot;
-    request.source = greq.source[SourceWidth-1:0];
-    request.blocks = greq.mask;
-    request.coef = greq.coef;
-    request.index = win_addr_t'(greq.source) & index_mask_q;
-    request.addr = (win_addr_t'(greq.source) << slot_log2_q)
-        | win_addr_t'({greq.segment, {BankWidth{1'b0}}});
+    offer_in.core = greq.core;
+    offer_in.slot = greq.slot;
+    offer_in.source = greq.source[SourceWidth-1:0];
+    offer_in.segment = greq.segment;
+    offer_in.mask = greq.mask;
+    offer_in.coef = greq.coef;
+  end
+
+  gna_fifo #(
+      .Width($bits(offer_t)),
+      .Depth(OfferDepth)
+  ) u_offer (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(stop),
+      .push_i (greq.valid && greq.ready),
+      .wdata_i(offer_in),
+      .full_o (offer_full),
+      .pop_i  (accept),
+      .rdata_o(offer),
+      .empty_o(offer_empty),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign greq.ready   = !stop && !offer_full;
+
+  // Place the request in the window
+  assign request_base = BankWidth'(offer.source[BankWidth-1:0] << slot_log2_q);
+  always_comb begin
+    request.core = offer.core;
+    request.slot = offer.slot;
+    request.source = offer.source;
+    request.blocks = offer.mask;
+    request.coef = offer.coef;
+    request.index = win_addr_t'(offer.source) & index_mask_q;
+    request.addr = (win_addr_t'(offer.source) << slot_log2_q)
+        | win_addr_t'({offer.segment, {BankWidth{1'b0}}});
     for (int k = 0; k < WindowBanks; k++) begin
-      request.banks[k] = greq.mask[BankWidth'(k)-request_base];
+      request.banks[k] = offer.mask[BankWidth'(k)-request_base];
     end
   end
 
-  // Reserve staging room for every requested block and a miss entry and context. Ready looks at
-  // the offered core and blocks, which the sender holds while valid. A reservation ends when its
-  // beat leaves staging for the core, or in C when the block misses.
+  // Reserve staging room for every requested block and a miss entry and context. The lookup
+  // takes the queue's oldest request only when all of its room is free. A reservation ends when
+  // its beat leaves staging for the core, or in C when the block misses.
   always_ff @(posedge clk_i) begin
     if (!rst_ni || stop) begin
       reserved_q <= '0;
@@ -248,7 +304,7 @@ module gna_gather
           logic take;
           logic drain;
           logic release_miss;
-          take = accept && greq.core == CoreWidth'(c) && request.banks[k];
+          take = accept && offer.core == CoreWidth'(c) && request.banks[k];
           drain = stage_popped[c][k];
           release_miss = c_valid_q && c_q.core == CoreWidth'(c) && c_q.banks[k] && !hit_banks[k];
           reserved_q[c][k] <= reserved_q[c][k] + StageCountWidth'(take)
@@ -274,9 +330,9 @@ module gna_gather
       + (ContextWidth + 1)'(b_valid_q) + (ContextWidth + 1)'(c_valid_q)
       < (ContextWidth + 1)'(NumContexts - 2);
 
-  assign greq.ready = !stop && miss_room && ctx_room
-      && (request.banks & ~stage_room[greq.core]) == '0;
-  assign accept = greq.valid && greq.ready;
+  assign lookup_ready = !stop && miss_room && ctx_room
+      && (request.banks & ~stage_room[offer.core]) == '0;
+  assign accept = !offer_empty && lookup_ready;
 
   // Advance the lookup pipeline, which never stalls
   always_ff @(posedge clk_i) begin
@@ -298,7 +354,7 @@ module gna_gather
   always_ff @(posedge clk_i) begin
     if (accept) begin
       a_q <= request;
-      a_segment_q <= greq.segment;
+      a_segment_q <= offer.segment;
       a_group_q <= WinGroups'(1) << request.index[WinAddrWidth-1:WinHalfWidth];
     end
   end
@@ -465,12 +521,15 @@ module gna_gather
       .req_tag_o     (mem_rd.req_tag)
   );
 
-  // Register returning beats
+  // Register returning beats twice. The first register keeps the port apart from the staging
+  // hold, which must reach the staging RAMs' read address within the cycle.
   always_ff @(posedge clk_i) begin
     if (!rst_ni || stop) begin
+      r0_valid_q <= 1'b0;
       r1_valid_q <= 1'b0;
     end else begin
-      r1_valid_q <= mem_rd.rsp_valid;
+      r0_valid_q <= mem_rd.rsp_valid;
+      r1_valid_q <= r0_valid_q;
     end
   end
 
@@ -479,14 +538,27 @@ module gna_gather
 
   always_ff @(posedge clk_i) begin
     if (mem_rd.rsp_valid) begin
-      r1_ctx_q   <= rsp_tag.ctx;
-      r1_first_q <= rsp_tag.first_block;
-      r1_slot_q  <= rsp_tag.slot;
-      r1_core_q  <= rsp_tag.core;
-      r1_coef_q  <= rsp_tag.coef;
-      r1_index_q <= mem_rd.rsp_beat[BlockWidth-1:0];
-      r1_data_q  <= mem_rd.rsp_data;
-      r1_err_q   <= mem_rd.rsp_err;
+      r0_ctx_q   <= rsp_tag.ctx;
+      r0_first_q <= rsp_tag.first_block;
+      r0_slot_q  <= rsp_tag.slot;
+      r0_core_q  <= rsp_tag.core;
+      r0_coef_q  <= rsp_tag.coef;
+      r0_index_q <= mem_rd.rsp_beat[BlockWidth-1:0];
+      r0_data_q  <= mem_rd.rsp_data;
+      r0_err_q   <= mem_rd.rsp_err;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r0_valid_q) begin
+      r1_ctx_q   <= r0_ctx_q;
+      r1_first_q <= r0_first_q;
+      r1_slot_q  <= r0_slot_q;
+      r1_core_q  <= r0_core_q;
+      r1_coef_q  <= r0_coef_q;
+      r1_index_q <= r0_index_q;
+      r1_data_q  <= r0_data_q;
+      r1_err_q   <= r0_err_q;
     end
   end
 
@@ -507,7 +579,7 @@ module gna_gather
 
   // Keep a core free of staged beats in the cycle its miss beat arrives, one cycle ahead
   for (genvar c = 0; c < NumCores; c++) begin : g_miss
-    assign miss_next[c] = mem_rd.rsp_valid && rsp_tag.core == CoreWidth'(c);
+    assign miss_next[c] = r0_valid_q && r0_core_q == CoreWidth'(c);
     assign miss_beat[c] = r1_valid_q && r1_core_q == CoreWidth'(c);
   end
 
@@ -553,8 +625,9 @@ module gna_gather
   end
 
   // Report idle only with nothing held or in flight
-  assign ctrl.gather_idle = !(a_valid_q || b_valid_q || c_valid_q || d_valid_q || e_valid_q)
-      && !r1_valid_q && miss_idle && ctx_busy_count == '0 && stage_empty && fills_empty
-      && out_valid_q == '0;
+  assign ctrl.gather_idle = offer_empty
+      && !(a_valid_q || b_valid_q || c_valid_q || d_valid_q || e_valid_q)
+      && !r0_valid_q && !r1_valid_q && miss_idle && ctx_busy_count == '0 && stage_empty
+      && fills_empty && out_valid_q == '0;
 
 endmodule

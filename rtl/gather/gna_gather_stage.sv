@@ -81,8 +81,8 @@ module gna_gather_stage
   end
 
   // Match cores to banks once for each core that a miss beat may hold and once with none held.
-  // At most one miss beat arrives per cycle, and the hold comes from the read port late in the
-  // cycle, so it only selects among these matches.
+  // At most one miss beat arrives per cycle, and the hold only selects among these matches, so
+  // the matching does not wait for it.
   for (genvar h = 0; h <= NumCores; h++) begin : g_case
     always_comb begin
       logic [WindowBanks-1:0] taken;
