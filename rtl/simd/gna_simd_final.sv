@@ -56,8 +56,7 @@ module gna_simd_final
 
   localparam int unsigned Stages = 9;
   localparam int unsigned RecipWidth = 17;
-  localparam int unsigned BiasStage = Stages - 2;
-  localparam int unsigned ScaleStage = 5;
+  localparam int unsigned BiasStage = Stages - 3;
 
   typedef struct packed {
     logic [AccSlotWidth-1:0]               slot;
@@ -89,30 +88,60 @@ module gna_simd_final
     logic [AccSlotWidth-1:0] slot;
   } control_t;
 
-  logic                                        enable;
-  logic     [     Sources-1:0]                 grant;
-  logic                                        sel_valid;
-  logic                                        take;
-  logic     [  RecipWidth-1:0]                 recip;
-  source_t  [     Sources-1:0]                 source;
-  source_t                                     picked;
-  logic     [   CoreWidth-1:0]                 picked_core;
-  control_t                                    control;
+  typedef struct packed {
+    logic [1:0]              block;
+    logic                    last;
+    logic [2:0]              blocks;
+    logic [SegmentWidth-1:0] segment;
+    logic                    abc_bank;
+    abc_addr_t               abc_addr;
+    logic                    whole;
+    logic [CoreWidth-1:0]    core;
+    logic [AccSlotWidth-1:0] slot;
+  } write_t;
 
-  logic     [      Stages-1:0]                 valid_q;
-  control_t [      Stages-1:0]                 control_q;
-  logic     [  LaneGroups-1:0][    Stages-1:0] lane_enable;
-  logic     [LanesPerCore-1:0][           7:0] feature;
-  logic     [LanesPerCore-1:0][  AccWidth-1:0] bias;
-  logic     [  LaneGroups-1:0][ScaleWidth-1:0] scale_q;
+  logic                                      enable;
+  logic     [     Sources-1:0]               grant;
+  logic                                      sel_valid;
+  logic                                      take;
+  logic     [  RecipWidth-1:0]               recip;
+  source_t  [     Sources-1:0]               source;
+  source_t                                   picked;
+  logic     [   CoreWidth-1:0]               picked_core;
+  control_t                                  control;
 
-  logic     [             3:0]                 bias_block_q;
-  logic                                        release_q;
-  logic     [   CoreWidth-1:0]                 release_core_q;
-  logic     [AccSlotWidth-1:0]                 release_slot_q;
+  logic     [      Stages-1:0]               valid_q;
+  control_t [      Stages-1:0]               control_q;
+  logic     [  LaneGroups-1:0][  Stages-1:0] lane_enable;
+  logic     [LanesPerCore-1:0][         7:0] feature;
+  logic     [LanesPerCore-1:0][AccWidth-1:0] bias;
+  logic                                      bias_en_q;
 
-  // Hold the pipeline while the ABC write waits
-  assign enable = !abc_valid_o || abc_ready_i;
+  // Block leaving the pipeline, its copy in the skid register, and the ABC write
+  logic                                      blocked;
+  logic                                      emit;
+  write_t                                    emit_control;
+  logic     [LanesPerCore-1:0][         7:0] emit_feature;
+  logic                                      skid_valid_q;
+  write_t                                    skid_control_q;
+  logic     [LanesPerCore-1:0][         7:0] skid_feature_q;
+  logic                                      write_valid;
+  logic                                      write;
+  write_t                                    write_control;
+  logic     [LanesPerCore-1:0][         7:0] write_feature;
+
+  logic     [             3:0]               bias_block_q;
+  logic                                      release_q;
+  logic     [   CoreWidth-1:0]               release_core_q;
+  logic     [AccSlotWidth-1:0]               release_slot_q;
+  logic                                      freed_q;
+  logic     [   CoreWidth-1:0]               freed_core_q;
+  logic     [AccSlotWidth-1:0]               freed_slot_q;
+
+  // Hold the pipeline while the skid register holds a block. The block that leaves the
+  // pipeline while the ABC write waits goes to the skid register, so the hold comes from a
+  // register and not from the ABC's ready.
+  assign enable = !skid_valid_q;
   assign take   = enable && sel_valid;
 
   gna_simd_arbiter #(
@@ -209,28 +238,28 @@ module gna_simd_final
     end
   end
 
-  // Read the bias block one stage ahead of its use
-  assign bias_read_o  = enable && valid_q[BiasStage] && bias_en_i;
+  // Copy the bias enable, which holds through the pass, so that the bias read comes from
+  // registers alone
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      bias_en_q <= 1'b0;
+    end else begin
+      bias_en_q <= bias_en_i;
+    end
+  end
+
+  // Read the bias block two stages ahead of its use, since the lanes register it
+  assign bias_read_o  = enable && valid_q[BiasStage] && bias_en_q;
   assign bias_block_o = bias_block_q;
 
   // Keep a copy of the bias address for the RAM. It loads only with the bias enabled, so
   // synthesis does not join it with the control register.
   always_ff @(posedge clk_i) begin
-    if (enable && valid_q[BiasStage-1] && bias_en_i) begin
+    if (enable && valid_q[BiasStage-1] && bias_en_q) begin
       bias_block_q <= {control_q[BiasStage-1].segment[1:0], control_q[BiasStage-1].block};
     end
   end
-  assign bias = bias_en_i ? bias_data_i : '0;
-
-  // Copy the scale per lane group, loaded with the operand of its multiply. The copies load
-  // with different groups, so they stay apart and each drives the multipliers of one group.
-  for (genvar group = 0; group < LaneGroups; group++) begin : g_scale
-    always_ff @(posedge clk_i) begin
-      if (lane_enable[group][ScaleStage-1]) begin
-        scale_q[group] <= agg_scale_i;
-      end
-    end
-  end
+  assign bias = bias_en_q ? bias_data_i : '0;
 
   for (genvar lane = 0; lane < LanesPerCore; lane++) begin : g_lane
     gna_simd_requant u_requant (
@@ -240,7 +269,7 @@ module gna_simd_final
         .contrib_i (control.contrib),
         .zero_fix_i(control.zero_fix),
         .recip_i   (recip),
-        .scale_i   (scale_q[lane/GroupLanes]),
+        .scale_i   (agg_scale_i),
         .shift_i   (agg_shift_i),
         .bias_i    (bias[lane]),
         .relu_i    (relu_en_i),
@@ -248,33 +277,70 @@ module gna_simd_final
     );
   end
 
+  // Pass a block to the ABC registers unless the ABC write waits
+  assign blocked     = abc_valid_o && !abc_ready_i;
+  assign emit        = enable && valid_q[Stages-1];
+  assign write_valid = skid_valid_q || emit;
+  assign write       = write_valid && !blocked;
+
+  // Write zero to lanes past the row end
+  for (genvar group = 0; group < LaneGroups; group++) begin : g_emit
+    assign emit_feature[group*GroupLanes+:GroupLanes] =
+        control_q[Stages-1].groups[group] ? feature[group*GroupLanes+:GroupLanes] : '0;
+  end
+
+  assign emit_control.block    = control_q[Stages-1].block;
+  assign emit_control.last     = control_q[Stages-1].last;
+  assign emit_control.blocks   = control_q[Stages-1].blocks;
+  assign emit_control.segment  = control_q[Stages-1].segment;
+  assign emit_control.abc_bank = control_q[Stages-1].abc_bank;
+  assign emit_control.abc_addr = control_q[Stages-1].abc_addr;
+  assign emit_control.whole    = control_q[Stages-1].whole;
+  assign emit_control.core     = control_q[Stages-1].core;
+  assign emit_control.slot     = control_q[Stages-1].slot;
+
+  assign write_control         = skid_valid_q ? skid_control_q : emit_control;
+  assign write_feature         = skid_valid_q ? skid_feature_q : emit_feature;
+
+  // Keep the block that leaves the pipeline while the ABC write waits
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      skid_valid_q <= 1'b0;
+    end else begin
+      skid_valid_q <= write_valid && blocked;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (emit && blocked) begin
+      skid_control_q <= emit_control;
+      skid_feature_q <= emit_feature;
+    end
+  end
+
   // Collect the blocks of a segment and write them in one cycle
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin
       abc_valid_o <= 1'b0;
-    end else if (enable) begin
-      abc_valid_o <= valid_q[Stages-1] && control_q[Stages-1].last;
+    end else if (!blocked) begin
+      abc_valid_o <= write && write_control.last;
     end
   end
 
   for (genvar block = 0; block < BlocksPerSegment; block++) begin : g_block
-    for (genvar group = 0; group < LaneGroups; group++) begin : g_group
-      // Write zero to lanes past the row end
-      always_ff @(posedge clk_i) begin
-        if (enable && valid_q[Stages-1] && control_q[Stages-1].block == 2'(block)) begin
-          abc_data_o[block][group*GroupLanes+:GroupLanes] <=
-              control_q[Stages-1].groups[group] ? feature[group*GroupLanes+:GroupLanes] : '0;
-        end
+    always_ff @(posedge clk_i) begin
+      if (write && write_control.block == 2'(block)) begin
+        abc_data_o[block] <= write_feature;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (enable && valid_q[Stages-1] && control_q[Stages-1].last) begin
-      abc_bank_o    <= control_q[Stages-1].abc_bank;
-      abc_addr_o    <= control_q[Stages-1].abc_addr;
-      abc_blocks_o  <= control_q[Stages-1].blocks;
-      abc_segment_o <= control_q[Stages-1].segment;
+    if (write && write_control.last) begin
+      abc_bank_o    <= write_control.abc_bank;
+      abc_addr_o    <= write_control.abc_addr;
+      abc_blocks_o  <= write_control.blocks;
+      abc_segment_o <= write_control.segment;
     end
   end
 
@@ -283,18 +349,33 @@ module gna_simd_final
       release_q      <= 1'b0;
       release_core_q <= '0;
       release_slot_q <= '0;
-    end else if (enable && valid_q[Stages-1] && control_q[Stages-1].last) begin
-      release_q      <= control_q[Stages-1].whole;
-      release_core_q <= control_q[Stages-1].core;
-      release_slot_q <= control_q[Stages-1].slot;
+    end else if (write && write_control.last) begin
+      release_q      <= write_control.whole;
+      release_core_q <= write_control.core;
+      release_slot_q <= write_control.slot;
     end
   end
 
-  // Release the core slot of a whole unit when its write is accepted
-  assign release_o      = abc_valid_o && abc_ready_i && release_q;
-  assign release_core_o = release_core_q;
-  assign release_slot_o = release_slot_q;
+  // Release the core slot of a whole unit in the cycle after its write is accepted, so
+  // that the release comes from a register and not from the ABC's ready
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      freed_q      <= 1'b0;
+      freed_core_q <= '0;
+      freed_slot_q <= '0;
+    end else begin
+      freed_q <= abc_valid_o && abc_ready_i && release_q;
+      if (abc_valid_o && abc_ready_i) begin
+        freed_core_q <= release_core_q;
+        freed_slot_q <= release_slot_q;
+      end
+    end
+  end
 
-  assign idle_o         = (valid_q == '0) && !abc_valid_o;
+  assign release_o      = freed_q;
+  assign release_core_o = freed_core_q;
+  assign release_slot_o = freed_slot_q;
+
+  assign idle_o         = (valid_q == '0) && !abc_valid_o && !skid_valid_q && !freed_q;
 
 endmodule

@@ -43,6 +43,10 @@ module gna_simd_requant
   logic signed [    AccWidth-1:0] fixed;
   logic signed [    AccWidth-1:0] acc_q;
   logic        [  RecipWidth-1:0] recip_q;
+  logic        [  ScaleWidth-1:0] scale_q;
+  logic        [  ShiftWidth-1:0] shift_q;
+  logic signed [    AccWidth-1:0] bias_q;
+  logic                           relu_q;
   low_part_t                      mean_part_q       [2];
   high_part_t                     mean_part_high_q  [2];
   low_sum_t                       mean_low_q;
@@ -119,20 +123,28 @@ module gna_simd_requant
     end
   end
 
+  // Copy the scale with the operand of its multiply, so that it arrives from a register in
+  // the lane
+  always_ff @(posedge clk_i) begin
+    if (enable_i[4]) begin
+      scale_q <= scale_i;
+    end
+  end
+
   // Multiply by the scale as four partial products
   always_ff @(posedge clk_i) begin
     if (enable_i[5]) begin
-      scaled_part_q[0] <= low_part_t'(avg_q[Half-1:0]) * low_part_t'(scale_i[7:0]);
-      scaled_part_q[1] <= low_part_t'(avg_q[Half-1:0]) * low_part_t'(scale_i[ScaleWidth-1:8]);
+      scaled_part_q[0] <= low_part_t'(avg_q[Half-1:0]) * low_part_t'(scale_q[7:0]);
+      scaled_part_q[1] <= low_part_t'(avg_q[Half-1:0]) * low_part_t'(scale_q[ScaleWidth-1:8]);
       scaled_part_high_q[0] <= high_part_t'($signed(
           avg_q[AvgWidth-1:Half]
       )) * high_part_t'($signed(
-          {1'b0, scale_i[7:0]}
+          {1'b0, scale_q[7:0]}
       ));
       scaled_part_high_q[1] <= high_part_t'($signed(
           avg_q[AvgWidth-1:Half]
       )) * high_part_t'($signed(
-          {1'b0, scale_i[ScaleWidth-1:8]}
+          {1'b0, scale_q[ScaleWidth-1:8]}
       ));
     end
   end
@@ -145,19 +157,21 @@ module gna_simd_requant
     end
   end
 
+  // Copy the shift with the product that it shifts
   always_ff @(posedge clk_i) begin
     if (enable_i[7]) begin
       scaled_q <= (product_t'(scaled_high_q) <<< Half) + product_t'($signed({1'b0, scaled_low_q}));
+      shift_q  <= shift_i;
     end
   end
 
   // Shift with round half to even. Quotients beyond 34 bits saturate whatever the bias is,
   // so they are clamped to keep the bias adder narrow.
   assign extended = ShiftedWidth'(scaled_q);
-  assign shifted = extended >>> shift_i;
-  assign shift_below = shift_i - 1'b1;
+  assign shifted = extended >>> shift_q;
+  assign shift_below = shift_q - 1'b1;
   assign below_mask = (ShiftedWidth'(1) << shift_below) - 1'b1;
-  assign scaled_round = (shift_i != '0) && extended[shift_below]
+  assign scaled_round = (shift_q != '0) && extended[shift_below]
       && (((extended & below_mask) != '0) || shifted[0]);
 
   always_ff @(posedge clk_i) begin
@@ -170,11 +184,14 @@ module gna_simd_requant
         quot_q <= QuotWidth'(shifted);
       end
       round_q <= scaled_round;
+      bias_q  <= bias_i;
+      relu_q  <= relu_i;
     end
   end
 
-  // Add the bias with the rounding carry, saturate and apply ReLU
-  assign sum = SumWidth'(quot_q) + SumWidth'(bias_i) + SumWidth'($signed({1'b0, round_q}));
+  // Add the bias with the rounding carry, saturate and apply ReLU, all from registers of the
+  // lane
+  assign sum = SumWidth'(quot_q) + SumWidth'(bias_q) + SumWidth'($signed({1'b0, round_q}));
 
   always_comb begin
     if (sum > SumWidth'(127)) begin
@@ -186,6 +203,6 @@ module gna_simd_requant
     end
   end
 
-  assign feature_o = (relu_i && saturated < 0) ? 8'sd0 : saturated;
+  assign feature_o = (relu_q && saturated < 0) ? 8'sd0 : saturated;
 
 endmodule
