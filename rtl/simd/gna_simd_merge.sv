@@ -61,6 +61,20 @@ module gna_simd_merge
 
   typedef logic signed [AccWidth-1:0] acc_t;
 
+  typedef struct packed {
+    logic [1:0]                            block;
+    logic                                  last;
+    logic [LanesPerCore-1:0][AccWidth-1:0] data;
+    logic                                  contrib;
+    logic                                  zero;
+    logic [LaneGroups-1:0]                 groups;
+    logic [2:0]                            blocks;
+    logic [SegmentWidth-1:0]               segment;
+    logic [DegreeWidth-1:0]                degree;
+    logic                                  abc_bank;
+    abc_addr_t                             abc_addr;
+  } out_t;
+
   // Split slot state
   logic      [    SplitSlots-1:0]                       used_q;
   logic      [    SplitSlots-1:0][BlocksPerSegment-1:0] contrib_q;
@@ -82,6 +96,9 @@ module gna_simd_merge
   logic                                                 sel_valid;
   logic                                                 take;
   logic                                                 take_final;
+  logic                                                 final_req_q;
+  logic      [SplitSlotWidth-1:0]                       final_slot_q;
+  logic                                                 final_done_q;
   logic      [               1:0]                       final_block_q;
   logic                                                 final_last;
   logic      [    LaneGroups-1:0]                       final_groups;
@@ -120,16 +137,46 @@ module gna_simd_merge
   logic                                                 retire_valid_q;
   logic      [SplitSlotWidth-1:0]                       retire_slot_q;
 
-  // Sources are the four cores and the final read of a split slot
-  assign source_valid  = {final_valid_i, chunk_valid_i};
-  assign source_last   = {final_last, chunk_last_i};
-  assign chunk_ack_o   = source_ack[NumCores-1:0];
-  assign take          = enable && sel_valid;
-  assign take_final    = source_ack[FinalSource];
-  assign final_last    = (3'(final_block_q) + 3'd1) >= blocks_q[final_slot_i];
+  // Output and its skid register
+  logic                                                 out_free;
+  logic                                                 out_move;
+  out_t                                                 out_next;
+  out_t                                                 out_q;
+  logic                                                 skid_valid_q;
+  out_t                                                 skid_q;
 
-  // Hold a final until its last block is read
-  assign final_ready_o = take_final && final_last;
+  // Sources are the four cores and the final read of a split slot
+  assign source_valid = {final_req_q, chunk_valid_i};
+  assign source_last  = {final_last, chunk_last_i};
+  assign chunk_ack_o  = source_ack[NumCores-1:0];
+  assign take         = enable && sel_valid;
+  assign take_final   = source_ack[FinalSource];
+  assign final_last   = (3'(final_block_q) + 3'd1) >= blocks_q[final_slot_q];
+
+  // Register the final request and take it from the register. Accept it in the cycle after
+  // its last block is read, so that the ready comes from a register, and take no new request
+  // in that cycle, while the scheduler still holds the accepted one.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      final_req_q  <= 1'b0;
+      final_done_q <= 1'b0;
+    end else begin
+      final_done_q <= take_final && final_last;
+      if (take_final && final_last) begin
+        final_req_q <= 1'b0;
+      end else if (final_valid_i && !final_done_q) begin
+        final_req_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (final_valid_i && !final_req_q && !final_done_q) begin
+      final_slot_q <= final_slot_i;
+    end
+  end
+
+  assign final_ready_o = final_done_q;
 
   gna_simd_arbiter #(
       .Sources(Sources)
@@ -149,7 +196,7 @@ module gna_simd_merge
       .GroupLanes(GroupLanes)
   ) u_final_lanes (
       .features_i(features_i),
-      .segment_i (segment_q[final_slot_i]),
+      .segment_i (segment_q[final_slot_q]),
       .block_i   (final_block_q),
       .groups_o  (final_groups)
   );
@@ -164,7 +211,7 @@ module gna_simd_merge
 
   // Select the granted core or the final read
   always_comb begin
-    take_slot   = grant[FinalSource] ? final_slot_i : '0;
+    take_slot   = grant[FinalSource] ? final_slot_q : '0;
     take_block  = grant[FinalSource] ? final_block_q : '0;
     take_groups = grant[FinalSource] ? final_groups : '0;
     chunk_core  = '0;
@@ -357,33 +404,64 @@ module gna_simd_merge
   assign retire_valid_o = retire_valid_q;
   assign retire_slot_o = retire_slot_q;
 
-  // Hold a merged block of a final until finalization takes it
-  assign enable = !out_valid_o || out_ack_i;
+  // Hold the merge stage only while the skid register holds a block, so that the hold
+  // comes from a register and not from finalization's acknowledge
+  assign enable = !skid_valid_q;
+  assign out_free = !out_valid_o || out_ack_i;
+  assign out_move = enable && merge_valid_q && merge_final_q;
 
+  always_comb begin
+    out_next.block    = merge_block_q;
+    out_next.last     = merge_last_q;
+    out_next.data     = merge_old;
+    out_next.contrib  = old_contrib;
+    out_next.zero     = zero_q[merge_slot_q][merge_block_q];
+    out_next.groups   = merge_groups_q;
+    out_next.blocks   = blocks_q[merge_slot_q];
+    out_next.segment  = segment_q[merge_slot_q];
+    out_next.degree   = degree_q[merge_slot_q];
+    out_next.abc_bank = abc_bank_q[merge_slot_q];
+    out_next.abc_addr = abc_addr_q[merge_slot_q];
+  end
+
+  // Keep a merged block in the skid register while finalization holds the output
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin
-      out_valid_o <= 1'b0;
-    end else if (enable) begin
-      out_valid_o <= merge_valid_q && merge_final_q;
+      out_valid_o  <= 1'b0;
+      skid_valid_q <= 1'b0;
+    end else begin
+      if (out_free) begin
+        out_valid_o <= skid_valid_q || out_move;
+      end
+      skid_valid_q <= (skid_valid_q || out_move) && !out_free;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (enable && merge_valid_q && merge_final_q) begin
-      out_block_o    <= merge_block_q;
-      out_last_o     <= merge_last_q;
-      out_data_o     <= merge_old;
-      out_contrib_o  <= old_contrib;
-      out_zero_o     <= zero_q[merge_slot_q][merge_block_q];
-      out_groups_o   <= merge_groups_q;
-      out_blocks_o   <= blocks_q[merge_slot_q];
-      out_segment_o  <= segment_q[merge_slot_q];
-      out_degree_o   <= degree_q[merge_slot_q];
-      out_abc_bank_o <= abc_bank_q[merge_slot_q];
-      out_abc_addr_o <= abc_addr_q[merge_slot_q];
+    if (out_move && !out_free) begin
+      skid_q <= out_next;
     end
   end
 
-  assign idle_o = (used_q == '0) && !merge_valid_q && !out_valid_o && !retire_valid_q;
+  always_ff @(posedge clk_i) begin
+    if (out_free && (skid_valid_q || out_move)) begin
+      out_q <= skid_valid_q ? skid_q : out_next;
+    end
+  end
+
+  assign out_block_o = out_q.block;
+  assign out_last_o = out_q.last;
+  assign out_data_o = out_q.data;
+  assign out_contrib_o = out_q.contrib;
+  assign out_zero_o = out_q.zero;
+  assign out_groups_o = out_q.groups;
+  assign out_blocks_o = out_q.blocks;
+  assign out_segment_o = out_q.segment;
+  assign out_degree_o = out_q.degree;
+  assign out_abc_bank_o = out_q.abc_bank;
+  assign out_abc_addr_o = out_q.abc_addr;
+
+  assign idle_o = (used_q == '0) && !merge_valid_q && !out_valid_o && !skid_valid_q
+      && !retire_valid_q && !final_req_q && !final_done_q;
 
 endmodule
