@@ -68,6 +68,12 @@ proc split_boundary {sender outputs receiver inputs share} {
 # Split boundaries of the GNN engine's units
 
 # Split boundaries of gna_simd's modules
+# Drain valid and split come straight from core registers, and the merge arbiter acknowledges from the valid
+split_boundary gna_simd_core {drain_valid_o drain_split_o} gna_simd_merge chunk_valid_i 0.25
+# Drain valid and split come straight from core registers, and the final arbiter acknowledges from the valid
+split_boundary gna_simd_core {drain_valid_o drain_split_o} gna_simd_final in_valid_i 0.25
+# The merge output valid comes straight from a register, and the final arbiter acknowledges from the valid
+split_boundary gna_simd_merge out_valid_o gna_simd_final in_valid_i 0.25
 
 # Split boundaries of gna_comb's modules
 
