@@ -147,8 +147,8 @@ clock_latency_gna_gather = 226
 clock_latency_gna_simd_core = 141
 # Layout at 127, 120.3 ps
 clock_latency_gna_simd_merge = 120
-# Layout at 48, 45.2 ps
-clock_latency_gna_simd_requant = 45
+# Layout at 45, 43.9 ps
+clock_latency_gna_simd_requant = 43
 # Clock-tree stage at 0, 89.1 ps
 clock_latency_gna_simd_bias = 89
 # Layout at 224, 181.8 ps
