@@ -139,16 +139,23 @@ module gna_comb_array
     assign col_valid_o[c] = col_valid_q[c] && !bus_hold_q[c];
   end
 
-  // Report activity to the performance counters. A held element is not enabled, and
-  // element (0, 0) takes no operands while held.
+  // Report activity to the performance counters, both a cycle late. A held element is
+  // not enabled, and element (0, 0) takes no operands while held. An element is enabled
+  // by its registered operands or, in column 0, by the row's operands arriving.
+  logic [Dim-1:0] row_taken;
+
+  for (genvar r = 0; r < Dim; r++) begin : g_row_taken
+    assign row_taken[r] = row_valid_i[r] && !held[r][0];
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       array_en_o <= 1'b0;
+      mac_o      <= 1'b0;
     end else begin
-      array_en_o <= |enabled;
+      array_en_o <= |enabled || |row_taken;
+      mac_o      <= row_taken[0];
     end
   end
-
-  assign mac_o = row_valid_i[0] && !held[0][0];
 
 endmodule

@@ -159,7 +159,8 @@ module gna_comb_checker
   else $error("gna_comb: tile without vertices");
 
   // The array is switched off once the last operands have drained, counting only the
-  // cycles in which it is not held
+  // cycles in which it is not held. Both counter flags come a cycle late, so the array
+  // is enabled again in the cycle that reports the next operands.
   logic [6:0] quiet_q;
 
   always_ff @(posedge clk_i) begin
@@ -171,7 +172,7 @@ module gna_comb_checker
   end
 
   array_drains :
-  assert property (quiet_q >= 7'(2 * ArrayDim) |-> !perf_array_en_i)
+  assert property (quiet_q >= 7'(2 * ArrayDim) && !perf_mac_i |-> !perf_array_en_i)
   else $error("gna_comb: array still enabled %0d cycles after its last operands", quiet_q);
 
   // Writes stay inside D_OUT and inside the tiles handed over

@@ -136,8 +136,12 @@ module gna_comb_hold_checker
   else $error("gna_comb: array enabled while held");
 
   held_no_mac :
-  assert property (hold |-> !perf_mac_i && col_valid_i == '0)
-  else $error("gna_comb: array took operands or sent a result while held");
+  assert property (hold |=> !perf_mac_i)
+  else $error("gna_comb: array took operands while held");
+
+  held_no_result :
+  assert property (hold |-> col_valid_i == '0)
+  else $error("gna_comb: array sent a result while held");
 
   // Holds with operands in flight, and holds that outlast the array's depth
   held_mid_group :

@@ -21,6 +21,7 @@ module gna_comb_pe (
     output logic        [15:0] sum_low_o,
     output logic        [15:0] sum_high_o,
     output logic               held_o,
+    // Enabled by the operands in its registers. The array adds those arriving at column 0.
     output logic               enabled_o
 );
 
@@ -112,6 +113,6 @@ module gna_comb_pe (
   assign sum_low_o   = low_q;
   assign sum_high_o  = high_q;
   assign held_o      = hold_q;
-  assign enabled_o   = (valid_i || valid_o) && !hold_q;
+  assign enabled_o   = valid_o && !hold_q;
 
 endmodule
