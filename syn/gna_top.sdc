@@ -71,6 +71,10 @@ proc split_boundary {sender outputs receiver inputs share} {
 
 # Split boundaries of gna_comb's modules
 
+# Skew operands leave registers straight into the array edge multipliers
+split_boundary gna_comb_skew {row_feature_o* col_weight_o*} gna_comb_array \
+  {row_feature_i* col_weight_i*} 0.35
+
 # Split boundaries of the subgraph engine's units
 
 # Port drive and load
