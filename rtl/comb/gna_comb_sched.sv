@@ -136,6 +136,14 @@ module gna_comb_sched
   logic                        ready_q;
   logic    [ FeatureWidth-1:0] gap_q;
 
+  // Pass geometry and write-back room, registered
+  logic    [ FeatureWidth-1:0] last_feature_q;
+  logic    [ColBlockWidth-1:0] last_col_block_q;
+  logic                        bitmap_en_q;
+  logic    [              6:0] row_credit_q;
+  logic    [              4:0] bitmap_credit_q;
+  logic                        desc_room_q;
+
   logic    [     PosWidth-1:0] start_ahead;
   logic    [     PosWidth-1:0] step_ahead;
   logic                        step;
@@ -154,26 +162,47 @@ module gna_comb_sched
   logic    [   AddrLowWidth:0] mul_low;
   addr_t                       mul_product;
 
+  // Register the pass geometry, which holds for the whole pass, and the write-back's room.
+  // The room is a cycle old, which is safe because groups start at least Dim cycles apart
+  // and only a start takes room.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      last_feature_q   <= '0;
+      last_col_block_q <= '0;
+      bitmap_en_q      <= 1'b0;
+      row_credit_q     <= '0;
+      bitmap_credit_q  <= '0;
+      desc_room_q      <= 1'b0;
+    end else begin
+      last_feature_q   <= features_i - 1'b1;
+      last_col_block_q <= col_blocks_i - 1'b1;
+      bitmap_en_q      <= bitmap_en_i;
+      row_credit_q     <= row_credit_i;
+      bitmap_credit_q  <= bitmap_credit_i;
+      desc_room_q      <= desc_room_i;
+    end
+  end
+
   // Count the written beats ahead of the next step, for a new group and for the running one.
   // The row of the next step is ready once the count is positive, which is kept in a register
   // so that the weight buffer's read enable does not wait for the count.
   assign start_ahead = frontier_i + PosWidth'(advance_i) - weight_base_q;
   assign step_ahead = ahead_q + PosWidth'(advance_i) - PosWidth'(step && step_q[0]);
   assign step = run_q && ready_q;
-  assign last_step = step && (step_q == features_i - 1'b1);
+  assign last_step = step && (step_q == last_feature_q);
   assign group_last = (remain_q == '0);
-  assign block_last = (col_block_q + 1'b1) == col_blocks_i;
+  assign block_last = col_block_q == last_col_block_q;
 
   assign first_count = (vertices_q >= TileWidth'(Dim)) ? CountWidth'(Dim) : CountWidth'(vertices_q);
   assign next_count = (remain_q >= TileWidth'(Dim)) ? CountWidth'(Dim) : CountWidth'(remain_q);
 
   // Count the bitmap beats of the group, one per 64-byte line touched
   assign slot_span = (CountWidth + 1)'(bitmap_addr_q[5:3]) + (CountWidth + 1)'(count_q) - 1'b1;
-  assign bitmap_beats = (bitmap_en_i && block_last) ? 4'(slot_span >> 3) + 1'b1 : '0;
+  assign bitmap_beats = (bitmap_en_q && block_last) ? 4'(slot_span >> 3) + 1'b1 : '0;
 
   assign start = (tile_state_q == TileRun) && params_ready_i && row0_ready_i
-              && (gap_q == '0) && (!run_q || last_step) && desc_room_i
-              && (row_credit_i >= 7'(count_q)) && (bitmap_credit_i >= 5'(bitmap_beats));
+              && (gap_q == '0) && (!run_q || last_step) && desc_room_q
+              && (row_credit_q >= 7'(count_q)) && (bitmap_credit_q >= 5'(bitmap_beats));
 
   assign tile_pop = start && group_last && block_last;
 
