@@ -35,6 +35,7 @@ module gna_comb_fetch
     output logic                            idle_o
 );
 
+  logic                                          enable_q;
   logic                                          held_q;
   logic      [  ColBlockWidth-1:0]               col_block_q;
   logic      [     AbcAddrWidth:0]               group_addr_q;
@@ -58,7 +59,16 @@ module gna_comb_fetch
   logic      [     CountWidth-1:0]               first_count;
   logic      [     CountWidth-1:0]               next_count;
 
-  assign tile_ready_o = enable_i && !held_q && (read_q == '0) && sched_room_i;
+  // Register the pass mode, which holds for the whole pass
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+    end else begin
+      enable_q <= enable_i;
+    end
+  end
+
+  assign tile_ready_o = enable_q && !held_q && (read_q == '0) && sched_room_i;
   assign sched_push_o = tile_valid_i && tile_ready_o;
 
   assign issue = held_q && !busy_i[row_q];
