@@ -123,7 +123,7 @@ module gna_comb
   logic                       param_hold;
   logic                       deskew_hold;
 
-  // Loader
+  // Loader, which registers the unit's copy of the stop as its flush
   logic                       param_write;
   logic                       param_bias;
   logic [ParamIndexWidth-1:0] param_index;
@@ -150,7 +150,7 @@ module gna_comb
   ) u_loader (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .flush_i        (stop),
+      .stop_i         (unit_stop),
       .start_i        (pass_start && array_mode),
       .bias_en_i      (bias_en),
       .features_i     (pass_cfg.features),

@@ -15,7 +15,8 @@ module gna_comb_loader
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
-    input  logic                            flush_i,
+    // Stop of the pass, a cycle ahead of the flush here
+    input  logic                            stop_i,
     input  logic                            start_i,
     input  logic                            bias_en_i,
     input  logic      [   FeatureWidth-1:0] features_i,
@@ -80,6 +81,7 @@ module gna_comb_loader
   localparam int unsigned PageLineWidth = $clog2(PageBeats);
   localparam int unsigned LineLow = $clog2(BeatBytes);
 
+  logic                                              flush_q;
   load_state_e                                       state_q;
 
   logic        [ ColBlockWidth-1:0]                  col_blocks_q;
@@ -122,6 +124,15 @@ module gna_comb_loader
   logic                                              param_done;
   logic                                              rsp_weight;
   logic        [   MatrixWidth-1:0]                  matrix_beats;
+
+  // Register the stop, so that the request valid leaves a register in the stop's first cycle
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= stop_i;
+    end
+  end
 
   // Count the beats from a line to the end of its 4 KiB page
   function automatic logic [PageBeatsWidth-1:0] page_beats(logic [PageLineWidth-1:0] line);
@@ -187,7 +198,7 @@ module gna_comb_loader
                     && (ring_used_q + (IndexWidth + 2)'(burst_q) <= (IndexWidth + 2)'(RingBeats))
                     && id_free;
 
-  assign req_valid_o = !flush_i && ((((state_q == LoadScale) || (state_q == LoadBias)) && id_free)
+  assign req_valid_o = !flush_q && ((((state_q == LoadScale) || (state_q == LoadBias)) && id_free)
                     || ((state_q == LoadWeight) && weight_room));
   assign issue = req_valid_o && req_ready_i;
   assign weight_issue = issue && (state_q == LoadWeight);
@@ -214,7 +225,7 @@ module gna_comb_loader
   assign matrix_beats = MatrixWidth'(col_blocks_q) * MatrixWidth'(block_beats_q);
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || flush_i) begin
+    if (!rst_ni || flush_q) begin
       state_q         <= LoadIdle;
       col_blocks_q    <= '0;
       block_beats_q   <= '0;
@@ -313,7 +324,7 @@ module gna_comb_loader
   assign param_index_o = rsp_tag_i[ParamIndexWidth-1:0] + ParamIndexWidth'(rsp_beat_i);
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || flush_i || start_i) begin
+    if (!rst_ni || flush_q || start_i) begin
       param_recv_q <= '0;
     end else if (param_write_o) begin
       param_recv_q <= param_recv_q + 1'b1;
@@ -328,7 +339,7 @@ module gna_comb_loader
   assign slot_done  = (slot_count_q != '0) && (slot_left_q[slot_head_q] == '0);
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || flush_i || start_i) begin
+    if (!rst_ni || flush_q || start_i) begin
       slot_head_q  <= '0;
       slot_tail_q  <= '0;
       slot_count_q <= '0;
@@ -375,7 +386,7 @@ module gna_comb_loader
   assign ring_grown = ring_used_q + (IndexWidth + 2)'(burst_q) - (IndexWidth + 2)'(beat_release_i);
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || flush_i || start_i) begin
+    if (!rst_ni || flush_q || start_i) begin
       land_used_q <= '0;
       ring_used_q <= '0;
     end else begin

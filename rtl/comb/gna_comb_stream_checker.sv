@@ -103,4 +103,7 @@ bind gna_comb_loader gna_comb_stream_checker #(
     .RingBeats (RingBeats),
     .LandBeats (LandBeats),
     .BurstSlots(BurstSlots)
-) u_stream_checker (.*);
+) u_stream_checker (
+    .flush_i(flush_q),
+    .*
+);
