@@ -79,8 +79,20 @@ module gna_comb_bypass
   vertex_t                             map_first_q;
   logic          [     AddrLowWidth:0] map_low_q;
   logic          [      OutputWidth:0] channels_q;
-  read_t         [                1:0] read_q;
-  logic          [                1:0] read_valid_q;
+  read_t         [                2:0] read_q;
+  logic          [                2:0] read_valid_q;
+  beat_t                               data_q;
+
+  // Pass geometry and write-back credits, registered
+  logic                                enable_q;
+  logic                                bitmap_en_q;
+  logic          [BlockCountWidth-1:0] last_block_q;
+  logic          [               31:0] stride_q;
+  logic          [                3:0] row_credit_q;
+  logic          [                4:0] bitmap_credit_q;
+  logic                                row_taken_q;
+  logic                                bitmap_taken_q;
+  logic                                bitmap_take;
 
   logic                                row_end;
   logic                                tile_end;
@@ -96,13 +108,40 @@ module gna_comb_bypass
   logic          [     AddrLowWidth:0] block_low;
   logic          [  AddrHighWidth-1:0] block_high;
 
-  assign tile_ready_o = enable_i && (state_q == BypassIdle) && (read_valid_q == '0);
+  // Register the pass geometry, which holds for the whole pass, and the write-back's
+  // credits. A credit count is a cycle old and does not yet show the reservation of the
+  // cycle before, which is taken off here.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      enable_q        <= 1'b0;
+      bitmap_en_q     <= 1'b0;
+      last_block_q    <= '0;
+      stride_q        <= '0;
+      row_credit_q    <= '0;
+      bitmap_credit_q <= '0;
+      row_taken_q     <= 1'b0;
+      bitmap_taken_q  <= 1'b0;
+    end else begin
+      enable_q        <= enable_i;
+      bitmap_en_q     <= bitmap_en_i;
+      last_block_q    <= blocks_i - 1'b1;
+      stride_q        <= out_stride_i;
+      row_credit_q    <= row_credit_i;
+      bitmap_credit_q <= bitmap_credit_i;
+      row_taken_q     <= issue;
+      bitmap_taken_q  <= bitmap_reserve_o;
+    end
+  end
 
-  assign row_end = (block_q + 1'b1) == blocks_i;
+  // Wait for the last beat of the previous tile to be read, not for its write-back stage
+  assign tile_ready_o = enable_q && (state_q == BypassIdle) && (read_valid_q[1:0] == '0);
+
+  assign row_end = block_q == last_block_q;
   assign tile_end = row_end && (left_q == TileWidth'(1));
   assign line_end = tile_end || (map_addr_q[5:3] == 3'd7);
-  assign issue = (state_q == BypassRun) && (row_credit_i != '0)
-              && (!(row_end && line_end && bitmap_en_i) || (bitmap_credit_i != '0));
+  assign bitmap_take = row_end && line_end && bitmap_en_q;
+  assign issue = (state_q == BypassRun) && (row_credit_q > 4'(row_taken_q))
+              && (!bitmap_take || (bitmap_credit_q > 5'(bitmap_taken_q)));
 
   // Multiply with the carry between the halves of the product a step behind, and add the
   // last carry on leaving the multiply
@@ -123,9 +162,9 @@ module gna_comb_bypass
 
   // Step the row and block addresses in halves, with the carry between the halves a step
   // behind. The carry of the last step is added to the high half where the line is read.
-  assign row_low = {1'b0, row_addr_q[AddrLowWidth-1:0]} + {1'b0, out_stride_i[AddrLowWidth-1:0]};
+  assign row_low = {1'b0, row_addr_q[AddrLowWidth-1:0]} + {1'b0, stride_q[AddrLowWidth-1:0]};
   assign row_high = row_addr_q[AddrWidth-1:AddrLowWidth]
-      + AddrHighWidth'(out_stride_i[31:AddrLowWidth]) + AddrHighWidth'(row_carry_q);
+      + AddrHighWidth'(stride_q[31:AddrLowWidth]) + AddrHighWidth'(row_carry_q);
   assign block_low = {1'b0, block_addr_q[AddrLowWidth-1:0]} + (AddrLowWidth + 1)'(BlockBytes);
   assign block_high = block_addr_q[AddrWidth-1:AddrLowWidth] + AddrHighWidth'(block_carry_q);
 
@@ -227,12 +266,12 @@ module gna_comb_bypass
     read.map_addr  = map_addr_q;
   end
 
-  // Track the two-cycle read latency
+  // Track the two-cycle read latency, then register the beat for the write-back
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin
       read_valid_q <= '0;
     end else begin
-      read_valid_q <= {read_valid_q[0], issue};
+      read_valid_q <= {read_valid_q[1:0], issue};
     end
   end
 
@@ -242,6 +281,10 @@ module gna_comb_bypass
     end
     if (read_valid_q[0]) begin
       read_q[1] <= read_q[0];
+    end
+    if (read_valid_q[1]) begin
+      read_q[2] <= read_q[1];
+      data_q    <= rd_data_i;
     end
   end
 
@@ -253,16 +296,16 @@ module gna_comb_bypass
 
   always_comb begin
     for (int i = 0; i < BlockBytes; i++) begin
-      byte_used[i] = (rd_data_i[8*i+:8] != '0) && ((i / 16) < int'(read_q[1].quarters));
+      byte_used[i] = (data_q[8*i+:8] != '0) && ((i / 16) < int'(read_q[2].quarters));
     end
   end
 
   assign block_nonzero = |byte_used;
-  assign map = ((read_q[1].block == '0) ? '0 : map_q)
-             | (MapWidth'(block_nonzero) << read_q[1].block);
+  assign map = ((read_q[2].block == '0) ? '0 : map_q)
+             | (MapWidth'(block_nonzero) << read_q[2].block);
 
   always_ff @(posedge clk_i) begin
-    if (read_valid_q[1]) begin
+    if (read_valid_q[2]) begin
       map_q <= map;
     end
   end
@@ -271,19 +314,19 @@ module gna_comb_bypass
   assign rd_addr_o        = addr_q;
   assign release_o        = read_valid_q[1] && read_q[1].tile_last;
   assign row_reserve_o    = issue;
-  assign bitmap_reserve_o = issue && row_end && line_end && bitmap_en_i;
+  assign bitmap_reserve_o = issue && bitmap_take;
 
-  assign push_o           = read_valid_q[1];
-  assign push_line_o      = read_q[1].line;
-  assign push_units_o     = read_q[1].quarters;
-  assign push_tile_last_o = read_q[1].tile_last;
-  assign push_data_o      = rd_data_i;
+  assign push_o           = read_valid_q[2];
+  assign push_line_o      = read_q[2].line;
+  assign push_units_o     = read_q[2].quarters;
+  assign push_tile_last_o = read_q[2].tile_last;
+  assign push_data_o      = data_q;
 
-  assign map_valid_o      = read_valid_q[1] && read_q[1].row_end && bitmap_en_i;
-  assign map_addr_o       = read_q[1].map_addr;
+  assign map_valid_o      = read_valid_q[2] && read_q[2].row_end && bitmap_en_q;
+  assign map_addr_o       = read_q[2].map_addr;
   assign map_o            = map;
-  assign map_end_o        = read_q[1].tile_last;
-  assign map_tile_last_o  = read_q[1].tile_last;
+  assign map_end_o        = read_q[2].tile_last;
+  assign map_tile_last_o  = read_q[2].tile_last;
 
   assign held_o           = state_q != BypassIdle;
   assign idle_o           = (state_q == BypassIdle) && (read_valid_q == '0);
