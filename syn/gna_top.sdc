@@ -74,6 +74,29 @@ proc split_boundary {sender outputs receiver inputs share} {
 # Skew operands leave registers straight into the array edge multipliers
 split_boundary gna_comb_skew {row_feature_o* col_weight_o*} gna_comb_array \
   {row_feature_i* col_weight_i*} 0.35
+# Skew busy flags leave registers and the fetch issues its read from them
+split_boundary gna_comb_skew {busy_o*} gna_comb_fetch {busy_i*} 0.25
+# Fetch fill controls leave registers and the skew decodes the row for 512 registers
+split_boundary gna_comb_fetch {fill_o fill_row_o*} gna_comb_skew {fill_i fill_row_i*} 0.25
+# Skew row 0 readiness leaves a register and the scheduler starts a group from it
+split_boundary gna_comb_skew {row0_ready_o} gna_comb_sched {row0_ready_i} 0.25
+# Loader parameter readiness is a state compare and the scheduler starts a group from it
+split_boundary gna_comb_loader {params_ready_o} gna_comb_sched {params_ready_i} 0.25
+# Scheduler tile room is a count compare and the fetch passes it on to the ABC's ready
+split_boundary gna_comb_sched {tile_room_o} gna_comb_fetch {sched_room_i} 0.25
+# Fetch push follows the ABC's tile valid and lands in a two-entry FIFO of the scheduler
+split_boundary gna_comb_fetch {sched_push_o} gna_comb_sched {tile_push_i} 0.65
+# Hold read controls leave registers and the weight buffer addresses its macros with them
+split_boundary gna_comb_hold {weight_read_o weight_half_o weight_index_o} gna_comb_wbuf \
+  {read_i read_half_i read_index_i} 0.25
+# Loader adds the beat to the tag's ring index and the weight buffer writes it as data
+split_boundary gna_comb_loader {land_push_o land_slot_o* land_index_o*} gna_comb_wbuf \
+  {push_i push_slot_i* push_index_i*} 0.75
+# Loader adds the beat to the tag's parameter index and the buffer registers it first
+split_boundary gna_comb_loader {param_write_o param_bias_o param_index_o*} gna_comb_param \
+  {write_i write_bias_i write_index_i*} 0.7
+# Lane results leave registers and the deskew passes its last column straight on
+split_boundary gna_comb_lane {data_o*} gna_comb_deskew {data_i*} 0.25
 
 # Split boundaries of the subgraph engine's units
 
