@@ -86,6 +86,9 @@ split_boundary gna_comb_loader {params_ready_o} gna_comb_sched {params_ready_i} 
 split_boundary gna_comb_sched {tile_room_o} gna_comb_fetch {sched_room_i} 0.25
 # Fetch push follows the ABC's tile valid and lands in a two-entry FIFO of the scheduler
 split_boundary gna_comb_fetch {sched_push_o} gna_comb_sched {tile_push_i} 0.65
+# Hold feed leaves registers and the skew reads its macros and steps 32 rows with it
+split_boundary gna_comb_hold {feed_valid_o feed_first_o feed_last_o feed_byte_o* feed_count_o*} \
+  gna_comb_skew {feed_valid_i feed_first_i feed_last_i feed_byte_i* feed_count_i*} 0.25
 # Hold read controls leave registers and the weight buffer addresses its macros with them
 split_boundary gna_comb_hold {weight_read_o weight_half_o weight_index_o} gna_comb_wbuf \
   {read_i read_half_i read_index_i} 0.25
