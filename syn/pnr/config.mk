@@ -76,8 +76,8 @@ clock_latency_gna_comb_param = 83
 clock_latency_gna_comb_pe = 32
 # Layout at 49, 46.2 ps
 clock_latency_gna_comb_lane = 46
-# Layout at 43, 41.2 ps
-clock_latency_gna_comb_loader = 41
+# Layout at 41, 40.9 ps
+clock_latency_gna_comb_loader = 40
 # Layout at 45, 44.6 ps
 clock_latency_gna_comb_sched = 44
 # Clock-tree stage at 0, 31.7 ps
