@@ -72,6 +72,10 @@ proc split_boundary {sender outputs receiver inputs share} {
 # Split boundaries of gna_comb's modules
 
 # Split boundaries of the subgraph engine's units
+# The write unit's hold leaves a register and sets the table's key ready and lookup count
+split_boundary gna_subgraph_write hold_o gna_subgraph_table hold_i 0.25
+# The fetch's key valid and has-key leave queue registers and set the table's lookup count
+split_boundary gna_subgraph_fetch {key.valid key.has_key} gna_subgraph_table {key.valid key.has_key} 0.3
 
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
