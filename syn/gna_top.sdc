@@ -76,6 +76,9 @@ proc split_boundary {sender outputs receiver inputs share} {
 split_boundary gna_subgraph_write hold_o gna_subgraph_table hold_i 0.25
 # The fetch's key valid and has-key leave queue registers and set the table's lookup count
 split_boundary gna_subgraph_fetch {key.valid key.has_key} gna_subgraph_table {key.valid key.has_key} 0.3
+# The walk's frontier items leave queue registers and the fetch subtracts their row pointers
+split_boundary gna_subgraph_walk {front.valid front.hop* front.vertex* front.position* front.rp_lo* front.rp_hi*} \
+  gna_subgraph_fetch {front.valid front.hop* front.vertex* front.position* front.rp_lo* front.rp_hi*} 0.35
 
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
