@@ -123,6 +123,10 @@ hold_margin_gna_edge = 25
 # of the count copy's regfile macros in gna_sched
 hold_margin_gna_sched = 25
 
+# In the layout of gna_subgraph_write at 0.5 port budgets, detailed routing took
+# 13 ps of hold slack from a write enable pin of a beat buffer's regfile macro
+hold_margin_gna_subgraph_write = 25
+
 # Clock-tree insertion delay of each unit in ps, which the constraints give
 # the port clock. Each figure is the least insertion delay at the register
 # clock pins over WC and BC (at BC in every unit) of the run named above it,
