@@ -162,7 +162,10 @@ module gna_subgraph_table
   // cycle. Keys must come only after the first batch start, because swept
   // entries carry epoch 0, and batch_end_i only after the batch's last result,
   // because the sweep that it may start takes the write port.
-  assign key.ready = !sweep_q && !hold_i && !stop_i && !stopped_q;
+  // Keep stop_i off the ready and the lookup count, since it arrives late from
+  // the command unit. A key taken in the first cycle of a stop is counted but
+  // never enters the hash stage.
+  assign key.ready = !sweep_q && !hold_i && !stopped_q;
   assign accept = key.valid && key.ready;
   assign kill = stop_i || batch_start_i;
   assign lookup_o = accept && key.has_key;
@@ -216,7 +219,7 @@ module gna_subgraph_table
     if (!rst_ni) begin
       hash_valid_q <= 1'b0;
     end else begin
-      hash_valid_q <= accept;
+      hash_valid_q <= accept && !stop_i;
     end
   end
 

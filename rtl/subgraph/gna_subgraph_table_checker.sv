@@ -79,7 +79,7 @@ module gna_subgraph_table_checker
       in_reset_q <= 1'b0;
       stopped_q <= stop_i || (stopped_q && !batch_start_i);
       failed_q <= !batch_start_i && (failed_q || (result_valid && (result_status != LookupOk)));
-      accepted_q[0] <= accept;
+      accepted_q[0] <= accept && !stop_i;
       for (int unsigned i = 1; i < L; i++) begin
         accepted_q[i] <= accepted_q[i-1] && !stop_i && !batch_start_i;
       end
@@ -88,10 +88,10 @@ module gna_subgraph_table_checker
 
   assign expect_result = accepted_q[L-1] && !failed_q;
 
-  // Ready follows the sweep, the hold and the stop
+  // Ready follows the sweep, the hold and the stop from its second cycle
   ready_rule :
   assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
-      key_ready == (!sweep_o && !hold_i && !stop_i && !stopped_q))
+      key_ready == (!sweep_o && !hold_i && !stopped_q))
   else $error("gna_subgraph_table: key.ready breaks its rule");
 
   no_lookup_in_sweep :
