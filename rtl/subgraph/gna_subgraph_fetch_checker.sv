@@ -55,9 +55,10 @@ module gna_subgraph_fetch_checker
   )))
   else $error("gna_subgraph_fetch: key item changed while not accepted");
 
+  // Keys and requests may stay valid in the first cycle of a stop alone
   key_quiet_in_stop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stop |-> !key_valid)
-  else $error("gna_subgraph_fetch: key item presented during a stop");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stop && $past(stop) |-> !key_valid)
+  else $error("gna_subgraph_fetch: key item presented after the first cycle of a stop");
 
   // Read requests
   request_stable :
@@ -69,8 +70,8 @@ module gna_subgraph_fetch_checker
   else $error("gna_subgraph_fetch: read request changed while not accepted");
 
   request_quiet_in_stop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stop |-> !req_valid)
-  else $error("gna_subgraph_fetch: read request presented during a stop");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stop && $past(stop) |-> !req_valid)
+  else $error("gna_subgraph_fetch: read request presented after the first cycle of a stop");
 
   request_shape :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid |-> (req_addr[$clog2(

@@ -173,7 +173,9 @@ module gna_subgraph_fetch_issue
     end
   end
 
-  assign rd.req_valid = req_valid_q && !clear_i;
+  // Keep the stop off the request, since it arrives late. The memory
+  // interface drops a request taken in the first cycle of a stop.
+  assign rd.req_valid = req_valid_q;
 
   // Count the beats of each block as they return
   assign unused_rsp_tag = rd.rsp_tag;

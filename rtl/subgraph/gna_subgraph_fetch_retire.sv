@@ -96,9 +96,12 @@ module gna_subgraph_fetch_retire
   logic unused_out_full;
   logic [OutCountWidth-1:0] out_count;
 
-  // Hold the head row in registers, away from the queue's read mux
+  // Hold the head row in registers, away from the queue's read mux. Keep the
+  // stop off the pop and the issue below, since it arrives late and would reach
+  // every load enable. The stop flushes the queues and clears the valid bits,
+  // so what they load in its cycle is never used.
   assign row_load  = !row_valid_q || (go && is_last);
-  assign row_pop_o = row_load && row_valid_i && !clear_i;
+  assign row_pop_o = row_load && row_valid_i;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin
@@ -123,7 +126,7 @@ module gna_subgraph_fetch_retire
   assign is_record = (row_kind_q == KindRecord);
   assign is_last = !is_record || last_entry_q;
   assign room = (OutCountWidth'(out_count) + OutCountWidth'(read_valid_q)) < OutCountWidth'(OutDepth);
-  assign go = row_valid_q && !clear_i && room && (!is_record || ready_q);
+  assign go = row_valid_q && room && (!is_record || ready_q);
 
   // Register the slot's readiness, taken in the cycle that the row loads. A row enters the
   // queue only after its last burst is counted, so the value is never early.
@@ -249,7 +252,9 @@ module gna_subgraph_fetch_retire
       .count_o(out_count)
   );
 
-  assign key.valid = !out_empty && !clear_i;
+  // Keep the stop off the key, since it arrives late. The table drops a key
+  // taken in the first cycle of a stop.
+  assign key.valid = !out_empty;
   assign key.has_key = out_item.has_key;
   assign key.key = out_item.key;
   assign key.row_last = out_item.row_last;

@@ -125,6 +125,9 @@ module gna_subgraph_fetch_tb;
   bit presenting;
   bit front_taken;
   bit stop_now;
+  bit stop_q;
+  int unsigned stop_keys;
+  int unsigned stop_reads;
   bit running;
   longint error_cycle;
 
@@ -379,11 +382,14 @@ module gna_subgraph_fetch_tb;
 
   // Check each key item, each read request and the stop rules at the clock edge
   always @(posedge clk) begin
-    cycle <= cycle + 1;
+    cycle  <= cycle + 1;
+    stop_q <= rst_n && ctrl_bus.stop;
     if (rst_n) begin
       if (front_bus.valid && front_bus.ready) front_taken = 1;
 
-      if (key_bus.valid && key_bus.ready) begin
+      // The table drops a key and the memory interface a request taken in the
+      // first cycle of a stop
+      if (key_bus.valid && key_bus.ready && !ctrl_bus.stop) begin
         if (expected.size() == 0) begin
           fail($sformatf(
                "key item with none expected: %s",
@@ -435,7 +441,7 @@ module gna_subgraph_fetch_tb;
         keys_seen++;
       end
 
-      if (rd_bus.req_valid && rd_bus.req_ready) begin
+      if (rd_bus.req_valid && rd_bus.req_ready && !ctrl_bus.stop) begin
         int unsigned beats;
         longint unsigned first_line;
         beats = int'(rd_bus.req_beats_m1) + 1;
@@ -487,8 +493,12 @@ module gna_subgraph_fetch_tb;
         end
       end
 
-      if (ctrl_bus.stop && key_bus.valid) fail("key item presented during stop");
-      if (ctrl_bus.stop && rd_bus.req_valid) fail("read request presented during stop");
+      if (ctrl_bus.stop && key_bus.valid && key_bus.ready) stop_keys++;
+      if (ctrl_bus.stop && rd_bus.req_valid && rd_bus.req_ready) stop_reads++;
+      if (ctrl_bus.stop && stop_q && key_bus.valid)
+        fail("key item presented after the first cycle of a stop");
+      if (ctrl_bus.stop && stop_q && rd_bus.req_valid)
+        fail("read request presented after the first cycle of a stop");
       if (ctrl_bus.fetch_idle && outstanding.num() != 0) begin
         fail($sformatf("fetch_idle with %0d reads outstanding", outstanding.num()));
       end
@@ -884,6 +894,9 @@ module gna_subgraph_fetch_tb;
     t = base_test("after_error");
     run_test(t);
 
+    $display(
+        "gna_subgraph_fetch_tb: %0d keys and %0d reads taken and dropped in a stop's first cycle",
+        stop_keys, stop_reads);
     if (tests_run == 0) begin
       $display("FAIL gna_subgraph_fetch_tb: no test ran");
     end else if (tests_failed == 0) begin
