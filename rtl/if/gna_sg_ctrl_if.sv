@@ -6,6 +6,8 @@ interface gna_sg_ctrl_if;
   // Batch control from the command unit
   logic                        start;
   batch_config_t               cfg;
+  // Held until the next start. A unit's outputs may stay valid in its first
+  // cycle, and the receiving unit drops what it takes then.
   logic                        stop;
   logic                        finish;
   logic                        batch_end;

@@ -18,6 +18,10 @@ module gna_subgraph_walk
   localparam int unsigned WordsPerLine = BeatBytes / 4;
   localparam int unsigned WordIndexWidth = $clog2(WordsPerLine);
   localparam int unsigned MaxBurst = 4;
+  // Row-pointer line: the base plus the vertex's line, whose carry picks one of
+  // two upper halves of the base
+  localparam int unsigned VertexLineWidth = GlobalIdWidth - WordIndexWidth;
+  localparam int unsigned BaseHighWidth = LineWidth - VertexLineWidth;
 
   // Row-pointer buffer
   localparam int unsigned Slots = 64;
@@ -119,8 +123,8 @@ module gna_subgraph_walk
   logic                                  walk_hop_end;
   logic                                  list_take;
   logic          [                  1:0] list_valid_q;
-  hop_t                                  list_hop_q          [2];
-  slot_t                                 list_slot_q         [2];
+  hop_t                                  list_hop_q           [2];
+  slot_t                                 list_slot_q          [2];
   logic          [RequestCountWidth-1:0] request_count;
   logic          [                  1:0] list_pending;
   logic                                  request_room;
@@ -142,7 +146,11 @@ module gna_subgraph_walk
 
   // Read request register
   line_t                                 seed_base_q;
-  line_t                                 row_ptr_base_q;
+  logic          [  VertexLineWidth-1:0] row_ptr_low_q;
+  logic          [    BaseHighWidth-1:0] row_ptr_high_q;
+  logic          [    BaseHighWidth-1:0] row_ptr_high_carry_q;
+  logic          [    VertexLineWidth:0] row_ptr_low_sum;
+  line_t                                 row_ptr_line;
   logic                                  req_valid_q;
   addr_t                                 req_addr_q;
   logic          [    ReqBeatsWidth-1:0] req_beats_m1_q;
@@ -176,7 +184,12 @@ module gna_subgraph_walk
   vertex_count_t                         out_next_q;
   vertex_count_t                         out_position;
 
-  // Run from start until stop or until the last hop is presented
+  // Run from start until stop or until the last hop is presented. Keep the stop
+  // off the outputs, since it arrives late from the command unit, so they may
+  // stay valid in the first cycle of a stop. The memory interface drops a read
+  // taken then, the fetch ignores the item, and the walk ignores the list data.
+  // The seed and read request logic, whose registers the stop clears, takes
+  // running_q as well, which keeps the stop off its adders.
   assign halt = ctrl.stop;
   assign live = running_q && !halt;
 
@@ -255,7 +268,7 @@ module gna_subgraph_walk
     end
   end
 
-  assign seed_issue = live && (seed_beats != '0);
+  assign seed_issue = running_q && (seed_beats != '0);
 
   // Seed beats land in their slot of the line ring
   assign rsp_hop = rd.rsp_tag[TagHopLsb+:HopWidth];
@@ -276,9 +289,9 @@ module gna_subgraph_walk
   );
 
   // Load the next line when the lanes of the current one are out
-  assign seed_push = live && seed_loaded_q && out_room;
+  assign seed_push = running_q && seed_loaded_q && out_room;
   assign seed_line_end = seed_push && (seed_lane_q == seed_last_lane);
-  assign seed_load = live && (!seed_loaded_q || seed_line_end) && (seed_load_q != seed_lines)
+  assign seed_load = running_q && (!seed_loaded_q || seed_line_end) && (seed_load_q != seed_lines)
       && seed_valid_q[SeedSlotWidth'(seed_load_q)];
   assign seeds_done = (seed_load_q == seed_lines) && !seed_loaded_q;
   assign seed_word = seed_rdata[seed_lane_q*32+:32];
@@ -346,7 +359,7 @@ module gna_subgraph_walk
   assign request_room = (RequestCountWidth'(list_pending) + request_count)
       < RequestCountWidth'(RequestDepth);
   assign slot_free = (slots_used_q != SlotCountWidth'(Slots));
-  assign vlist.req_valid = live && !walk_done_q && walk_more && slot_free && request_room;
+  assign vlist.req_valid = running_q && !walk_done_q && walk_more && slot_free && request_room;
   assign vlist.req_local_id = local_id_t'(walk_index_q);
   assign list_take = vlist.req_valid && vlist.req_ready;
 
@@ -404,13 +417,23 @@ module gna_subgraph_walk
   // Take the array bases at start, to keep the configuration off the address adds
   always_ff @(posedge clk_i) begin
     if (ctrl.start) begin
-      seed_base_q    <= ctrl.cfg.seed_list_addr[AddrWidth-1:LineOffsetWidth];
-      row_ptr_base_q <= ctrl.cfg.row_ptr_addr[AddrWidth-1:LineOffsetWidth];
+      seed_base_q <= ctrl.cfg.seed_list_addr[AddrWidth-1:LineOffsetWidth];
+      {row_ptr_high_q, row_ptr_low_q} <= ctrl.cfg.row_ptr_addr[AddrWidth-1:LineOffsetWidth];
+      row_ptr_high_carry_q <= ctrl.cfg.row_ptr_addr[AddrWidth-1-:BaseHighWidth] + 1'b1;
     end
   end
 
+  // Add the head vertex's line to the low base only, since the carry of the
+  // whole line address did not fit behind the queue's read mux
+  assign row_ptr_low_sum = {1'b0, row_ptr_low_q}
+      + {1'b0, request_head.vertex[GlobalIdWidth-1:WordIndexWidth]};
+  assign row_ptr_line = {
+    row_ptr_low_sum[VertexLineWidth] ? row_ptr_high_carry_q : row_ptr_high_q,
+    row_ptr_low_sum[VertexLineWidth-1:0]
+  };
+
   // Load the read request register, seed bursts first
-  assign req_load = (!req_valid_q || rd.req_ready) && live && (seed_issue || !request_empty);
+  assign req_load = (!req_valid_q || rd.req_ready) && running_q && (seed_issue || !request_empty);
   assign request_pop = req_load && !seed_issue;
 
   always_ff @(posedge clk_i) begin
@@ -430,17 +453,14 @@ module gna_subgraph_walk
         req_beats_m1_q <= ReqBeatsWidth'(seed_beats - 1'b1);
         req_tag_q <= read_tag_t'(seed_issue_q);
       end else begin
-        req_addr_q <= {
-          row_ptr_base_q + line_t'(request_head.vertex[GlobalIdWidth-1:WordIndexWidth]),
-          LineOffsetWidth'(0)
-        };
+        req_addr_q <= {row_ptr_line, LineOffsetWidth'(0)};
         req_beats_m1_q <= ReqBeatsWidth'(request_head.vertex[WordIndexWidth-1:0] == '1);
         req_tag_q <= {request_head.hop, request_head.slot, request_head.vertex};
       end
     end
   end
 
-  assign rd.req_valid = req_valid_q && !halt;
+  assign rd.req_valid = req_valid_q;
   assign rd.req_addr = req_addr_q;
   assign rd.req_beats_m1 = req_beats_m1_q;
   assign rd.req_tag = req_tag_q;
@@ -594,7 +614,7 @@ module gna_subgraph_walk
       .count_o(out_count)
   );
 
-  assign front.valid = !out_empty && live;
+  assign front.valid = !out_empty && running_q;
   assign front.hop = out_head.hop;
   assign front.vertex = out_head.vertex;
   assign front.position = PositionWidth'(out_head.position);

@@ -120,10 +120,11 @@ module gna_subgraph_walk_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) list_due |-> list_rsp_valid)
   else $error("gna_subgraph_walk: vertex list data missing");
 
-  // Nothing is requested or presented while stopped
+  // Nothing is requested or presented after the first cycle of a stop
   quiet_after_stop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stop |-> !req_valid && !list_req_valid && !front_valid)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stop && $past(
+      stop
+  ) |-> !req_valid && !list_req_valid && !front_valid)
   else $error("gna_subgraph_walk: request or item after stop");
 
   // Items come in table order: the seeds, then each hop's frontier from 0

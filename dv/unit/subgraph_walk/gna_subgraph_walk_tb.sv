@@ -96,6 +96,10 @@ module gna_subgraph_walk_tb;
   int total_errors;
   bit running;
   bit stopped;
+  bit stop_q;
+  logic stop_first;
+  int unsigned stop_reads;
+  int unsigned stop_items;
   bit error_seen;
   int unsigned stop_delay;
   longint stop_cycle;
@@ -237,7 +241,11 @@ module gna_subgraph_walk_tb;
       if (rp_due > rp_due_max) rp_due_max = rp_due;
       if (rp_due > Slots) fail($sformatf("%0d row-pointer reads outstanding or waiting", rp_due));
 
-      if (rd_bus.req_valid && rd_bus.req_ready) begin
+      // Drop a request taken in the first cycle of a stop, as the memory interface does
+      if (rd_bus.req_valid && rd_bus.req_ready && ctrl_bus.stop) begin
+        if (stopped && !stop_first) fail("read request after the first cycle of a stop");
+        stop_reads++;
+      end else if (rd_bus.req_valid && rd_bus.req_ready) begin
         int unsigned beats;
         hop_t hop;
         beats = int'(rd_bus.req_beats_m1) + 1;
@@ -378,7 +386,11 @@ module gna_subgraph_walk_tb;
     if (!rst_n) begin
       front_bus.ready <= 1'b0;
     end else begin
-      if (front_bus.valid && front_bus.ready) begin
+      // Ignore an item taken in the first cycle of a stop, as the fetch does
+      if (front_bus.valid && front_bus.ready && ctrl_bus.stop) begin
+        if (stopped && !stop_first) fail("item presented after the first cycle of a stop");
+        stop_items++;
+      end else if (front_bus.valid && front_bus.ready) begin
         item_t want;
         if (stopped) fail("item presented after stop");
         if (presented >= expected.size()) begin
@@ -412,6 +424,10 @@ module gna_subgraph_walk_tb;
       front_bus.ready <= chance(batch.ready_pct);
     end
   end
+
+  // Mark the first cycle of a stop, in which the walk may still request and present
+  always @(posedge clk) stop_q <= rst_n && ctrl_bus.stop;
+  assign stop_first = ctrl_bus.stop && !stop_q;
 
   // Cycle count, stop, and idle only with nothing outstanding
   always @(posedge clk) begin
@@ -666,6 +682,9 @@ module gna_subgraph_walk_tb;
     end
 
     $display("gna_subgraph_walk_tb: %0d cycles, %0d with the clock gated", cycle, gated_cycles);
+    $display(
+        "gna_subgraph_walk_tb: %0d reads and %0d items taken and dropped in a stop's first cycle",
+        stop_reads, stop_items);
     if (tests_failed == 0 && total_errors == 0 && tests_run > 0) begin
       $display("PASS gna_subgraph_walk_tb: %0d tests, %0d cycles", tests_run, cycle);
       $finish;
