@@ -143,7 +143,10 @@ unit gives them, and a memory model with random latency and out-of-order,
 interleaved returns. It checks every frontier item against the expected list,
 the exact set of reads and vertex-list reads, the bound of 64 row-pointer reads
 outstanding or waiting, stops, read errors, a stopped clock and idle against
-the beats outstanding, in 37 tests.
+the beats outstanding, in 37 tests. The walk may still request and present in
+the first cycle of a stop, and the bench drops what it takes then, as the
+memory interface and the fetch do. It fails on a request or item after that
+cycle and reports how many it dropped.
 
 ``dv/unit/subgraph_fetch/`` drives the fetch with frontier items of every hop
 (degrees 0, 1, F, F + 1 and far above F, decreasing row pointers, fanouts 1, 3,
@@ -152,7 +155,9 @@ weights with random latency and out-of-order returns, and checks every key
 item against a reference of the sampling rule, the lines read per hop against
 one read per distinct line of each vertex, the edge-capacity and range marks,
 stops and read errors, in 29 tests. It reports the reads in flight at a latency
-of 100 to 250 cycles and fails below 20 records in flight.
+of 100 to 250 cycles and fails below 20 records in flight. A key or read taken
+in the first cycle of a stop is dropped, as the table and the memory interface
+drop it, and the bench fails on one presented after that cycle.
 
 ``dv/unit/subgraph_table/`` drives the subgraph engine's table at its ports and
 checks it against its own model, which makes the lookups one at a time in
