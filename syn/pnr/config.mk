@@ -127,6 +127,10 @@ hold_margin_gna_sched = 25
 # 13 ps of hold slack from a write enable pin of a beat buffer's regfile macro
 hold_margin_gna_subgraph_write = 25
 
+# In the layout of gna_subgraph_table at 0.5 port budgets, detailed routing took
+# 11.5 ps of hold slack from a data pin of a bucket RAM's regfile macro
+hold_margin_gna_subgraph_table = 25
+
 # Clock-tree insertion delay of each unit in ps, which the constraints give
 # the port clock. Each figure is the least insertion delay at the register
 # clock pins over WC and BC (at BC in every unit) of the run named above it,
