@@ -131,9 +131,9 @@ hold_margin_gna_subgraph_write = 25
 # 11.5 ps of hold slack from a data pin of a bucket RAM's regfile macro
 hold_margin_gna_subgraph_table = 25
 
-# The fetch's regfile macros are of the same kind, and its last layout at the
-# default margin kept 1.0 ps of hold at BC
-hold_margin_gna_subgraph_fetch = 25
+# In the layout of gna_subgraph_fetch at a margin of 25 ps, detailed routing
+# took about 29 ps of hold slack from a write address pin of a regfile macro
+hold_margin_gna_subgraph_fetch = 40
 
 # Clock-tree insertion delay of each unit in ps, which the constraints give
 # the port clock. Each figure is the least insertion delay at the register
