@@ -11,3 +11,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gna_mem_ctrl_if.sv" -match "*'err_tag
 // Hop sequencing and the write unit's checker read parts of the batch configuration
 lint_off -rule UNUSEDSIGNAL -file "*rtl/subgraph/gna_subgraph_cmd_hops.sv" -match "*'cfg_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/subgraph/gna_subgraph_write_checker.sv" -match "*'config_i'*"
+
+// The write unit counts nothing by written beats, so it reads no reports of them
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gna_wr_if.sv" -match "*'sent_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gna_wr_if.sv" -match "*'sent_mark'*"
