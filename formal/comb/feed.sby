@@ -7,7 +7,7 @@ cover_hold
 
 [options]
 prove: mode prove
-prove: depth 4
+prove: depth 8
 prove_small: mode prove
 prove_small: depth 4
 cover_groups: mode cover

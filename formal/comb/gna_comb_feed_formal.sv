@@ -261,6 +261,36 @@ module gna_comb_feed_formal
     col_blocks_q <= col_blocks_i;
   end
 
+  // Copies of the inputs that the scheduler and the fetch register
+  logic                     out_of_reset_q;
+  logic                     bitmap_en_q;
+  logic [              6:0] row_credit_q;
+  logic [              4:0] bitmap_credit_q;
+  logic                     desc_room_q;
+
+  always_ff @(posedge clk_i) begin
+    out_of_reset_q  <= rst_ni;
+    bitmap_en_q     <= bitmap_en_i;
+    row_credit_q    <= row_credit_i;
+    bitmap_credit_q <= bitmap_credit_i;
+    desc_room_q     <= desc_room_i;
+  end
+
+  // Tie the units' registered inputs to the last cycle's inputs, which the
+  // induction cannot find by itself
+  always_comb begin
+    if (started_q && out_of_reset_q) begin
+      sched_feature_copy : assert (u_sched.last_feature_q == features_q - 1'b1);
+      sched_block_copy : assert (u_sched.last_col_block_q == col_blocks_q - 1'b1);
+      sched_bitmap_copy : assert (u_sched.bitmap_en_q == bitmap_en_q);
+      sched_credit_copy :
+      assert ((u_sched.row_credit_q == row_credit_q)
+              && (u_sched.bitmap_credit_q == bitmap_credit_q)
+              && (u_sched.desc_room_q == desc_room_q));
+      fetch_enable_copy : assert (u_fetch.enable_q == enable_q);
+    end
+  end
+
   assign row_length_legal = (features_i[3:0] == '0) && (features_i >= FeatureWidth'(16))
                          && (features_i <= FeatureWidth'(MaxFeatures));
   assign col_blocks_legal = (col_blocks_i != '0)
