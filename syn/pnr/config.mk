@@ -64,8 +64,8 @@ utilization_gna_subgraph_cmd = 50
 
 # Layout at 221, 209.9 ps
 clock_latency_gna_comb_array = 209
-# Clock-tree stage at 0, 137.5 ps
-clock_latency_gna_comb_skew = 137
+# Layout at 137, 136.1 ps
+clock_latency_gna_comb_skew = 136
 # Layout at 38, 36.2 ps
 clock_latency_gna_comb_hold = 36
 # Clock-tree stage at 0, 75.8 ps
