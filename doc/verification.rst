@@ -441,8 +441,8 @@ concurrent assertion in the unit's bound checker:
   cycles apart that are not held, a row read early from its RAM bank is not
   refilled before it takes its block, no row is read or takes a block before
   its fill, and each bank serves one row in a cycle, the early read in a cycle
-  when its bank is free (k-induction, complete, at depth 8 at the shipped Dim
-  of 32 and at depth 4 at 8), with three cover tasks;
+  when its bank is free (k-induction at depth 8, complete, at the shipped Dim
+  of 32 and at 8), with three cover tasks;
 * the subgraph engine's table with two sub-tables of 4 buckets of 2 entries, a
   stash of 2 and 4-bit keys: no key holds two local IDs in a batch, a key's
   first result takes a new ID, and the IDs are dense, with inserts still in

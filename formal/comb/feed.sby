@@ -9,7 +9,7 @@ cover_hold
 prove: mode prove
 prove: depth 8
 prove_small: mode prove
-prove_small: depth 4
+prove_small: depth 8
 cover_groups: mode cover
 cover_groups: depth 60
 cover_early: mode cover
