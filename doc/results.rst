@@ -28,14 +28,18 @@ place them, so that the 1,024-row window holds them. The job sums with the self
 term at SAMPLE_LIMIT 32, THRESHOLD 8 and D_OUT 32, with a read latency uniform
 in 100 to 250 cycles. The read-busy graph has
 16,384 vertices with random sources, dense 256-byte rows and a read latency
-uniform in 100 to 250 cycles, so nearly every request misses the window. The
-feature-bytes run zeroes half of the 64-byte blocks at random and compares the
+uniform in 100 to 250 cycles, so nearly every request misses the window. Two
+more read-busy runs hold the read latency at 100 and at 250 cycles, over 1,024
+destination vertices with 4 to 12 sources each among 16,384, at SAMPLE_LIMIT
+32 and THRESHOLD 8. All three run with the reset register values, under which
+the gather client may use all 64 read IDs, which at a latency of 250 cycles
+keeps 256 beats in flight. The feature-bytes run zeroes half of the 64-byte blocks at random and compares the
 same job with and without skipping.
 
 The two weight-stream runs have a read latency uniform in 100 to 250 cycles.
-While the weights stream, the testbench counts 0.285 and 0.278 weight beats per
+While the weights stream, the testbench counts 0.284 and 0.281 weight beats per
 cycle at the ports over the span of the weight reads, and the combination
-engine is busy for 1.85 and 1.88 times its MAC cycles, because it also counts
+engine is busy for 1.85 and 1.86 times its MAC cycles, because it also counts
 the weight loads before the first tile is full. A second batch of each run
 leaves the weight client one read ID, and there WEIGHT_WAIT must count the
 array's waits, which it does (3.8 times the MAC cycles in both).
@@ -91,32 +95,25 @@ without the buffers that layout adds to nets of high fan-out.
    :header-rows: 1
    :delim: |
 
-   Top | Cells | Registers | Cell area (um2) | Macros | Macro area (um2) | Estimate slack (ps) | Worst slack, unrepaired (ps) | Failing endpoints, unrepaired
-   gna_cmd | 12,534 | 3,230 | 1,756 | 0 | 0 | 0 | +6 | 0
-   gna_mem | 26,216 | 6,805 | 3,674 | 28 | 2,601 | +3 | -66 | 1
-   gna_edge | 60,703 | 15,728 | 9,020 | 68 | 9,460 | +78 | -106 | 30
-   gna_sched | 18,626 | 4,556 | 2,609 | 16 | 2,090 | +28 | +127 | 0
-   gna_gather | 88,344 | 20,756 | 12,735 | 112 | 100,822 | +15 | -1,429 | 51
-   gna_simd | 617,342 | 99,907 | 87,548 | 440 | 40,963 | +16 | -1,844 | 9,636
-   gna_abc | 20,704 | 4,785 | 3,160 | 32 | 88,060 | +68 | -143 | 240
-   gna_comb | 680,742 | 138,214 | 99,885 | 155 | 62,316 | +29 | -84 | 84
-   gna_top | 1,523,847 | 293,412 | 220,109 | 851 | 306,312 | +87 | -1,734 | 9,735
+   Top | Cells | Registers | Estimate slack (ps) | Worst slack, unrepaired (ps)
+   gna_cmd | 12,722 | 3,306 | +11 | -27
+   gna_mem | 26,680 | 6,821 | +1 | -258
+   gna_edge | 60,693 | 15,728 | +104 | -76
+   gna_sched | 18,105 | 4,556 | +7 | +70
+   gna_gather | 90,935 | 21,411 | +19 | -1,239
+   gna_simd | 630,734 | 104,615 | +38 | -1,649
+   gna_abc | 20,730 | 4,785 | +32 | not recorded
+   gna_comb | 682,270 | 139,193 | +7 | -54
 
-Every unit and the whole top meet the 2,222 ps clock in the estimate. A group
-of failing endpoints misses on logic alone when its worst slack is below the
-delay of its nets over the slew limit (``setup_groups.txt``), and no unit
-synthesized alone has such a group. The whole top, synthesized again with the
-shared sampler, the memory interface's reader list and the command unit's
-shared modules, has one: the finalization's scale register into a lane's
-requantization product (12.2 ps, no slow nets). Such groups change from run to
-run of the whole top with small changes elsewhere (the release 1.1 run had
-four, of up to 60.7 ps). The layout of gna_simd_final meets setup at the slow
-corner by 79.4 ps. Each finalization lane keeps its own copy of the mean
-reciprocal, so the mean multiply, which missed by 145 ps on logic alone in
-release 1.0, now misses only within the delay of its nets over the slew limit.
-The memory interface's one failing endpoint alone is its reset port into the
-write-back buffer, behind 550 ps of slow nets, and its layout meets setup by
-323.2 ps.
+These figures are of this release's design under the port budgets below. Every
+unit synthesized meets the 2,222 ps clock in the estimate. The layout units
+inside gna_simd and gna_comb also meet it when each is synthesized alone, as
+``make pnr`` does. What still fails unrepaired is mostly the fan-out of nets
+that layout buffers: the window's address paths in gna_gather, the accumulator
+RAMs' address and enable nets and the requantization multiplies in gna_simd,
+and m_axi_wready_i into the write buffer's pointers in gna_mem (258 ps behind
+478 ps of slow nets). The whole top was not synthesized again in this release,
+so ``make gl`` was not run on its netlist either.
 
 Every unit but the memory interface takes the pass start, stop and pass
 configuration through registered copies near its loads, two cycles after the
@@ -149,58 +146,97 @@ delay at the register clock pins over both corners (always at BC) that a
 previous layout of the unit measured. The tree shifts by a few ps when the
 figure changes, so the release check fails a layout whose figure is above the
 insertion delay that it measures itself. If a unit's figure was too high, you
-lay the unit out again at the measured one. Beyond that latency, port delays
-are 0.35 of the period at most and 40 ps at least on inputs.
+lay the unit out again at the measured one. Beyond that latency, the port
+delays are given below, and 40 ps at least on inputs.
 
-Layouts that pass
-~~~~~~~~~~~~~~~~~
+Port budgets
+~~~~~~~~~~~~
+
+A unit's input delay and the output delay of the unit that drives it add up to
+one period, so a path between two units that meets both layouts meets the
+clock. By default every data port gets half the period on each side. The reset
+port gets an input delay of a quarter of the period, because it comes straight
+from the reset synchronizer's last register, whose buffer tree has the rest.
+Where one side of a boundary between two layout units is a register and the
+other feeds a deeper cone, ``split_boundary`` in ``syn/gna_top.sdc`` moves the
+split, with the reason beside each call, and both sides are laid out with it.
+Such splits join gna_simd's modules (0.25 for the sender at the drains from the
+cores and the merge), gna_comb's modules (twelve boundaries, from 0.25 to 0.75
+for the sender) and the subgraph units (write to table 0.25, fetch to table
+0.3, walk to fetch 0.35). Every boundary with a unit of another engine or
+another family of modules stays at half and half.
+
+Under these budgets, a port-to-port path inside a unit cannot meet, so every
+such path was removed in the RTL: the APB read data and PSLVERR of both command
+units are taken into a register in the setup phase, the gather request's ready
+and the merge unit's readies come from registers, the requantization lanes
+register their parameters, the array registers its MAC flag, and the subgraph
+walk, fetch and table take no output from the stop in its first cycle.
+
+Layouts
+~~~~~~~
 
 Slacks and insertion delays are in ps, measured by ``make pnr`` on the current
-design. The insertion delay is the least at BC.
+design under these budgets. The insertion delay is the least at BC. The
+attempt is the number of layouts of the final RTL with a stated change of
+settings.
 
 .. csv-table::
    :header-rows: 1
    :delim: |
 
-   Layout | Cells, synthesis | Cells, layout | Macros | Die (um2) | Setup WC | Setup BC | Hold BC | Hold WC | Insertion | Latency | DRC | Unrouted
-   gna_cmd | 12,534 | 22,021 | 0 | 4,003 | 63.2 | 361.9 | 6.1 | 27.1 | 72.0 | 63 | 0 | 0
-   gna_mem | 26,216 | 60,764 | 28 | 23,878 | 323.2 | 488.3 | 8.3 | 34.8 | 98.8 | 96 | 0 | 0
-   gna_abc | 20,704 | 76,089 | 32 | 157,384 | 235.6 | 442.7 | 6.7 | 61.9 | 199.4 | 196 | 0 | 0
-   gna_sched | 18,626 | 36,015 | 16 | 11,874 | 596.9 | 1,047.4 | 21.0 | 38.8 | 89.9 | 71 | 0 | 0
-   gna_edge | 60,703 | 126,183 | 68 | 45,107 | 213.3 | 948.4 | 15.6 | 59.0 | 139.5 | 120 | 0 | 0
-   gna_gather | 88,344 | 194,445 | 112 | 168,991 | 83.4 | 386.4 | 6.6 | 78.5 | 262.1 | 226 | 0 | 0
-   gna_simd_core | 70,006 | 125,899 | 90 | 44,189 | 487.8 | 903.7 | 7.0 | 42.5 | 153.1 | 141 | 0 | 0
-   gna_simd_merge | 46,161 | 98,101 | 32 | 32,340 | 123.7 | 372.6 | 6.5 | 43.5 | 142.6 | 120 | 0 | 0
-   gna_simd_final | 276,070 | 398,464 | 0 | 101,027 | 79.4 | 379.3 | 4.7 | 29.4 | 214.8 | 181 | 0 | 0
-   gna_simd_requant | 4,508 | 5,797 | 0 | 1,870 | 64.3 | 353.5 | 9.1 | 13.9 | 45.0 | 45 | 0 | 0
-   gna_simd_bias | 6,247 | 25,059 | 48 | 13,893 | 780.9 | 1,041.7 | 6.3 | 75.8 | 99.1 | 89 | 0 | 0
-   gna_comb_array | 442,649 | 558,186 | 0 | 158,416 | 28.4 | 419.2 | 4.9 | 41.5 | 252.7 | 209 | 0 | 0
-   gna_comb_skew | 83,953 | 137,456 | 24 | 40,179 | 540.9 | 942.6 | 7.6 | 40.2 | 139.7 | 137 | 0 | 0
-   gna_comb_hold | 437 | 960 | 0 | 310 | 1,154.7 | 1,262.2 | 7.8 | 32.0 | 36.4 | 36 | 0 | 0
-   gna_comb_deskew | 14,519 | 24,141 | 0 | 5,891 | 541.9 | 582.5 | 8.7 | 28.3 | 80.4 | 75 | 0 | 0
-   gna_comb_param | 6,985 | 22,217 | 64 | 15,784 | 832.9 | 1,092.5 | 5.7 | 28.4 | 92.1 | 83 | 0 | 0
-   gna_comb_out | 25,289 | 61,682 | 33 | 28,398 | 152.6 | 385.4 | 9.1 | 36.0 | 110.0 | 100 | 0 | 0
-   gna_comb_wbuf | 5,196 | 35,313 | 34 | 103,615 | 228.6 | 427.1 | 7.0 | 74.4 | 165.6 | 122 | 0 | 0
-   gna_comb_lane | 3,494 | 4,924 | 0 | 1,536 | 527.9 | 1,141.4 | 7.8 | 22.6 | 47.3 | 46 | 0 | 0
-   gna_comb_bypass | 2,933 | 4,988 | 0 | 1,528 | 123.5 | 385.4 | 9.8 | 16.8 | 49.7 | 44 | 0 | 0
-   gna_comb_sched | 2,767 | 4,325 | 0 | 1,566 | 127.0 | 379.4 | 10.2 | 19.0 | 45.2 | 44 | 0 | 0
-   gna_comb_loader | 2,439 | 3,662 | 0 | 1,324 | 180.4 | 402.0 | 9.8 | 17.6 | 44.8 | 43 | 0 | 0
-   gna_comb_fetch | 491 | 794 | 0 | 475 | 278.0 | 455.6 | 10.2 | 19.5 | 34.6 | 31 | 0 | 0
-   gna_comb_pe | 425 | 738 | 0 | 443 | 306.8 | 518.8 | 9.1 | 26.8 | 33.2 | 32 | 0 | 0
+   Layout | Attempt | Setup WC | Setup BC | Hold BC | Hold WC | Insertion | Latency | DRC | Unrouted | Result
+   gna_cmd | 1 | 168.7 | 395.1 | 8.2 | 29.2 | 70.0 | 63 | 0 | 0 | pass
+   gna_mem | 1 | 177.1 | 342.2 | 6.2 | 37.5 | 104.6 | 96 | 0 | 0 | pass
+   gna_abc | 1 | 43.6 | 324.9 | 9.4 | 41.0 | 230.7 | 196 | 0 | 0 | pass
+   gna_sched | 1 | 492.2 | 762.5 | 20.1 | 46.4 | 88.9 | 71 | 0 | 0 | pass
+   gna_edge | 1 | 262.1 | 701.2 | 15.5 | 58.5 | 141.6 | 120 | 0 | 0 | pass
+   gna_gather | | | | | | | | | | not laid out under these budgets
+   gna_simd_core | | | | | | | | | | not laid out under these budgets
+   gna_simd_merge | 1 | 89.4 | 336.0 | 8.1 | 37.4 | 133.3 | 120 | 0 | 0 | pass
+   gna_simd_final | | | | | | | | | | not laid out under these budgets
+   gna_simd_requant | 2 | 102.0 | 620.5 | 8.6 | 21.8 | 42.3 | 43 | 0 | 0 | miss, latency 0.66 ps above the insertion delay
+   gna_simd_bias | 1 | 416.0 | 685.9 | 9.6 | 78.4 | 97.6 | 89 | 0 | 0 | pass
+   gna_comb_array | 1 | 88.8 | 585.7 | 5.6 | 37.4 | 212.2 | 209 | 0 | 0 | pass
+   gna_comb_skew | 1 | 236.0 | 423.9 | 8.9 | 49.0 | 136.1 | 137 | 0 | 0 | miss, latency 0.94 ps above the insertion delay
+   gna_comb_hold | 1 | 324.8 | 435.8 | 9.8 | 39.0 | 42.6 | 36 | 0 | 0 | pass
+   gna_comb_deskew | 1 | 430.8 | 471.4 | 9.2 | 29.0 | 80.6 | 75 | 0 | 0 | pass
+   gna_comb_param | 1 | 218.8 | 396.3 | 0.4 | 44.6 | 100.5 | 83 | 0 | 0 | pass
+   gna_comb_out | 2 | 200.4 | 617.5 | 2.7 | 38.8 | 108.7 | 100 | 0 | 0 | pass
+   gna_comb_wbuf | 1 | 39.4 | 229.6 | 9.9 | 75.4 | 157.3 | 122 | 0 | 0 | timing and routing met, release check not finished
+   gna_comb_lane | 1 | 325.1 | 437.7 | 8.1 | 26.1 | 47.4 | 46 | 0 | 0 | pass
+   gna_comb_bypass | 1 | 420.7 | 766.4 | 9.5 | 21.8 | 47.5 | 44 | 0 | 0 | pass
+   gna_comb_sched | 1 | 246.3 | 402.3 | 9.9 | 19.9 | 46.1 | 44 | 0 | 0 | pass
+   gna_comb_loader | 2 | 52.8 | 225.8 | 9.5 | 21.3 | 40.95 | 41 | 0 | 0 | miss, latency 0.05 ps above the insertion delay
+   gna_comb_fetch | 1 | 194.5 | 242.0 | 9.6 | 17.2 | 33.4 | 31 | 0 | 0 | pass
+   gna_comb_pe | 1 | 92.1 | 578.1 | 9.2 | 29.4 | 32.9 | 32 | 0 | 0 | pass
+   gna_subgraph_cmd | 1 | 273.4 | 426.1 | 8.5 | 18.4 | 70.9 | 62 | 0 | 0 | pass
+   gna_subgraph_walk | 1 | 236.1 | 508.7 | 9.1 | 25.2 | 90.0 | 71 | 0 | 0 | pass
+   gna_subgraph_fetch | 2 | 92.0 | 434.4 | 9.3 | 90.3 | 139.2 | 123 | 0 | 0 | pass
+   gna_subgraph_table | 2 | 18.8 | 222.7 | 4.8 | 74.2 | 253.3 | 184 | 0 | 0 | pass
+   gna_subgraph_write | 2 | 274.1 | 420.3 | 6.7 | 43.5 | 93.9 | 82 | 0 | 0 | pass
 
-These 24 layouts, every unit and module of ``PNR_UNITS``, pass. gna_cmd (its
-ring, interrupt, status write, register access and error capture now in modules
-shared with the subgraph engine), gna_mem (its readers now a parameter) and
-gna_edge (with the shared sampler) were laid out again for this release, each
-at the first attempt, gna_cmd at a latency of 63 ps from its clock-tree stage. gna_simd_final
-holds the finalization's reciprocal table, arbiter and 64 requantization lanes,
-and gna_comb_array the 1,024 processing elements. The array's latency comes
-from its previous layout (209.9 ps), whose tree was shorter than that of this
-one. Where a figure comes from the clock-tree stage, it is a share of that
-stage's delay (0.85 for gna_sched, gna_gather and gna_comb_wbuf, and 0.9 of a
-layout at 140 for gna_edge), because the routed tree came out shorter than the
-stage showed in earlier runs. Each figure is at or below the insertion delay
-that its own layout measures.
+Every layout that was run meets setup and hold at both corners with no router
+DRC violation and no unrouted net. gna_comb_skew missed the release check on
+its clock latency figure alone at the first attempt, and its second attempt,
+at 136 ps, had not finished when these figures were taken, nor had the GDS
+merge of gna_comb_wbuf, whose release check therefore did not run. Neither of
+the two has an equivalence proof of this release. Two more miss the release
+check only on their
+clock latency figure, which must not exceed the insertion delay that the
+layout measures: gna_simd_requant after two attempts (at 45 and 43 ps) and
+gna_comb_loader after two (at 43 and 41 ps), each tree shrinking with its
+figure. Their figures in ``syn/pnr/config.mk`` now stand one below the last
+measured delay and are not laid out. The second attempts of the other units
+were these: gna_comb_out with M5 blocked over the strips of its regfile pins
+(the first left 3 violations at one pin), and the subgraph table, write unit
+and fetch with a hold margin of 25 ps (the first two missed hold at BC by 1.5
+and 3.1 ps) and 40 ps (the fetch missed by 3.6 ps at 25 ps). gna_gather,
+gna_simd_core and gna_simd_final, of 126,000 to 400,000 cells in layout, were
+not laid out again in the time of this release: their last layouts, under the
+earlier budgets of 0.35 of the period on each side, passed, and their RTL has
+changed since (gna_gather's request queue and staging register, gna_simd_final's
+registered requantization parameters and skid register).
 
 Register-file pins
 ~~~~~~~~~~~~~~~~~~
@@ -269,12 +305,13 @@ Equivalence and gate level
 
 ``make eqcheck`` proves each laid-out unit's synthesized and routed netlists
 equal to its RTL, with the RAM macros compared at their pins and registers
-matched freely (``tools/README.rst`` says what a proof claims). Both netlists
-of each of the 24 layouts above are proven equivalent, 48 proofs. gna_cmd,
-gna_mem and gna_edge were proven again on their new netlists (4 to 5, 20 and 31
-to 39 s). The 11 layouts of release 1.1 were proven on their final netlists,
-the longest in 107 s (the routed gna_gather), and the other 10 in release 1.0,
-their RTL unchanged since, the longest in 189 s (the routed gna_comb_array).
+matched freely (``tools/README.rst`` says what a proof claims). Under this
+release's budgets, both netlists of every layout in the table above are proven
+equivalent, with these exceptions: gna_comb_skew and gna_comb_wbuf were not
+proven, the routed netlist of gna_comb_array was not proven (its synthesized netlist is, in 1,856 s), gna_simd_final's synthesized
+netlist is proven (2,218 s) but it has no new layout, and gna_gather and
+gna_simd_core have neither a new layout nor a new proof. The longest other
+proofs took 209 and 215 s (the subgraph fetch).
 
 ``make eqcheck-glue`` proves the top modules of gna_simd, gna_comb and gna_top
 equal to their RTL with their modules as black boxes compared at their pins,
@@ -283,17 +320,16 @@ the wiring between modules are proven. Each module is proven on its own by
 ``make eqcheck``. The glue is proven as synthesized, since it is not laid out.
 All three proofs are equivalent, in about two seconds each, and a clock-gate
 enable swapped or a control copy inverted in a copy of each glue netlist was
-found not equivalent. On the design of this release, with gna_top's new
-wiring of the memory interface, the three proofs took 2, 2 and 1 s. The whole gna_simd in one proof, which ran out of time before, was
-not run again.
+found not equivalent. On the design of this release the three proofs are
+equivalent in 15, 11 and 7 s. The whole gna_simd in one proof, which ran
+out of time before, was not run again.
 
 ``make gl`` runs ``dims_16`` on the synthesized netlist of the whole top
 (``make synth SYNTH_TOPS=gna_top``) from X, with the platform's cell models
-and behavioural models of the macros. It passes with the same memory image,
-counters and cycle counts as the RTL, and every control output (each VALID and
-READY, pready_o, pslverr_o and irq_o) is known in every cycle after reset,
-2,725 cycles on the netlist of this release. It runs without timing and on one
-case, and took 331 s.
+and behavioural models of the macros, and checks that every control output is
+known in every cycle after reset. It passed on the netlist of release 1.2
+(2,725 cycles, 331 s). The whole top was not synthesized again in this
+release, so it was not run on this release's design.
 
 Subgraph engine
 ---------------
@@ -331,48 +367,32 @@ SYNTH_TOPS=<unit>``), and the whole top with its units kept apart.
    :header-rows: 1
    :delim: |
 
-   Top | Cells | Registers | Cell area (um2) | Macros | Macro area (um2) | Estimate slack (ps) | Worst slack, unrepaired (ps) | Failing endpoints, unrepaired
-   gna_subgraph_cmd | 12,425 | 2,975 | 1,701 | 0 | 0 | +5 | +76 | 0
-   gna_subgraph_walk | 21,053 | 5,854 | 3,129 | 2 | 459 | +52 | -63 | 65
-   gna_subgraph_fetch | 48,602 | 11,533 | 7,076 | 56 | 15,411 | +31 | +27 | 0
-   gna_subgraph_table | 19,700 | 4,491 | 2,908 | 136 | 62,055 | +374 | +429 | 0
-   gna_subgraph_write | 30,643 | 8,726 | 4,594 | 12 | 989 | +41 | +52 | 0
-   gna_subgraph_top | 153,680 | 39,673 | 22,588 | 234 | 81,514 | +15 | -19 | 13
+   Unit | Estimate slack (ps)
+   gna_subgraph_cmd | +13
+   gna_subgraph_walk | +25
+   gna_subgraph_fetch | +3
+   gna_subgraph_table | +164
+   gna_subgraph_write | +21
 
-No group fails on logic alone. The walk's failing endpoints start at its read
-port's ready, behind 265.5 ps of slow nets, and its layout meets setup. The
-command unit's latest path is its APB read from port to port.
-
-.. csv-table::
-   :header-rows: 1
-   :delim: |
-
-   Layout | Cells, synthesis | Cells, layout | Macros | Die (um2) | Setup WC | Setup BC | Hold BC | Hold WC | Insertion | Latency | DRC | Unrouted
-   gna_subgraph_cmd | 12,425 | 20,556 | 0 | 3,885 | 150.6 | 392.5 | 9.3 | 22.0 | 73.4 | 62 | 0 | 0
-   gna_subgraph_walk | 21,053 | 35,515 | 2 | 8,724 | 333.4 | 509.6 | 9.7 | 31.8 | 74.0 | 71 | 0 | 0
-   gna_subgraph_fetch | 48,602 | 97,964 | 56 | 67,219 | 103.8 | 521.3 | 1.0 | 43.0 | 129.1 | 123 | 0 | 0
-   gna_subgraph_table | 19,700 | 102,746 | 136 | 334,402 | 93.5 | 372.6 | 1.5 | 67.1 | 254.2 | 184 | 0 | 0
-   gna_subgraph_write | 30,643 | 53,921 | 12 | 15,525 | 597.6 | 1,047.6 | 8.1 | 27.8 | 92.3 | 82 | 0 | 0
-
-Each layout passes at the first attempt but the table's. At the default
-utilization of 40 the table's 136 macros were packed edge to edge, and
-detailed routing stopped with unrouted nets and 17,303 violations, 13,284 of
-them on M4. At a utilization of 20 and a halo of 10, with the macros aligned
-and their pin strips blocked, it passes. The fetch and the write unit use the
-same alignment and blockage. Each latency figure is 0.85 of the least
-insertion delay of a clock-tree stage at a latency of 0. The write unit was laid
-out again after its last change, at the same settings. ``make eqcheck`` proves
+These estimates are under the port budgets of this release, from the
+synthesis of each unit for its layout. The walk keeps one group that fails
+unrepaired, from its read port's ready into its request queue (9.8 ps behind
+503 ps of slow nets). The whole gna_subgraph_top was not synthesized again.
+The five units' layouts are in the layout table above. ``make eqcheck`` proves
 the synthesized and routed netlists of all five equal to the RTL, the longest
-in 28 s (the routed gna_subgraph_fetch).
+in 215 s (the routed gna_subgraph_fetch of its first layout) and 73 s for the
+fetch's final layout.
 
 Verification
 ------------
 
-``make coverage`` measured 99.8% of gna_top's lines (3,781 of 3,787) and 99.4%
-of its branches (1,290 of 1,298), every case from a random initial state, with
-49 of the 55 testbench cover bins hit. ``make coverage-subgraph`` measured
-99.0% of the subgraph engine's lines and 98.9% of its branches over its cases
-but the three performance cases. ``make formal`` proves the buffer
+In release 1.2, ``make coverage`` measured 99.8% of gna_top's lines (3,781 of
+3,787) and 99.4% of its branches (1,290 of 1,298), every case from a random
+initial state, with 49 of the 55 testbench cover bins hit, and ``make
+coverage-subgraph`` measured 99.0% of the subgraph engine's lines and 98.9% of
+its branches over its cases but the three performance cases. Both targets now
+also fail on a failing case. The figures of this release's design come from
+its CI run and were not copied here. ``make formal`` proves the buffer
 coordinator, the split slot table and the read ID pool at small sizes, the
 array feed's group spacing, early reads and prefetch through the array hold
 with the combination scheduler, its fetch and the hold module at the shipped

@@ -9,9 +9,13 @@ drives it through APB4 registers and a descriptor ring in memory, and all memory
 traffic goes through one 512-bit AXI4 manager with 40-bit addresses. The block
 runs on one clock, 450 MHz in ASAP7.
 
-This is release 1.2 of the block. Every feature of the specification is in and
-tested, no data corruption or hang is known, and every unit and module is laid
-out at both corners. The sampler now takes every limit from 1 to 32. The
+This is release 1.3 of the block. Every feature of the specification is in and
+tested, and no data corruption or hang is known. A tile now counts as written
+only once all its beats have crossed the W channel, an error response that
+reaches the ports before an ABORT is reported as the job's first error, and the
+gather client may use all 64 read IDs from reset. The units' port budgets now
+add up to one period (see [Synthesis and layout](#synthesis-and-layout)), and
+not every unit has been laid out again under them (see the known issues). The
 measured figures, layouts and proofs are summarized below and given in full in
 [doc/results.rst](doc/results.rst).
 
@@ -119,13 +123,14 @@ manager and one clock at 450 MHz. Its specification is
 | Batch latency, 64 seeds on the same graph | reported | 11,761 cycles | `make perf`, `sg_perf_latency` |
 | Mini-batch layers against the full graph | bit-exact | equal in all 7 system cases (1 to 3 hops, sum, mean and max, both job orders, fanouts 25 and 10) | `make test-all`, `sys_*` |
 
-Each unit synthesizes alone at 450 MHz in the estimate (walk +52, fetch +31,
-command unit +5, table +374, write unit +41 ps), and so does the whole
-gna_subgraph_top (+15 ps, no group failing on logic alone). The five units
-are laid out at both corners with no violation and proven equal to the RTL
-(`make pnr` and `make eqcheck` with `PNR_UNITS` and `EQ_UNITS` set to the
-subgraph units). `make coverage-subgraph` measures 99.0% of the block's lines
-and 98.9% of its branches over its cases.
+Each unit synthesizes alone at 450 MHz in the estimate under the port budgets
+of this release (walk +25, fetch +3, command unit +13, table +164, write unit
++21 ps). The five units are laid out at both corners with no violation and
+proven equal to the RTL (`make pnr` and `make eqcheck` with `PNR_UNITS` and
+`EQ_UNITS` set to the subgraph units), the table, the write unit and the fetch
+at a second attempt with a larger hold margin. `make coverage-subgraph`
+measured 99.0% of the block's lines and 98.9% of its branches over its cases
+in release 1.2.
 
 ## Repository
 
@@ -153,8 +158,8 @@ tool runs each step. The test plan is
 | `make lint` | Verilator `-Wall` and slang on the design, on each subgraph unit and on gna_subgraph_top with their checkers, and slang on every testbench; waivers in `rtl/lint/`, each with its reason |
 | `make elab-gates` | Synthesis read of `gna_top`, of each subgraph unit and of `gna_subgraph_top` (`make elab`), refusing latches, combinational loops and undriven or multiply driven nets, then a trace of each register that its clock-gate warning names to the gate enables it reaches, failing on one that reaches none (see `tools/README.rst`) |
 | `make formal` | SymbiYosys proofs (buffer coordinator, split slot table, read ID pool at small sizes, the array feed with the combination scheduler, and the subgraph table at a small size, k-induction, complete) |
-| `make coverage` | Every gna_top case in a Verilator build with line and branch coverage, each from a random initial state, failing below 90%; exclusions in `dv/coverage/exclusions.txt`, each with its reason |
-| `make coverage-subgraph` | The same for the subgraph engine's cases but the performance cases |
+| `make coverage` | Every gna_top case in a Verilator build with line and branch coverage, each from a random initial state, failing on a failing case or below 90%; exclusions in `dv/coverage/exclusions.txt`, each with its reason |
+| `make coverage-subgraph` | The same for the subgraph engine's cases but the performance cases, also failing on a failing case |
 | `make mutants` | The 41 deliberate test bugs of `dv/mutants/mutants.tsv`, each against its catching test or unit testbench |
 | `make test` | The unit testbenches (`make unit`: memory interface, FIFO, SIMD core, sampler and the five subgraph units) and the cases tagged `ci` of gna_top, the subgraph engine and the system, each from a random register state, against the reference models, including the performance-target cases |
 | `make test-all` | Every top-level case but the whole dataset graphs |
@@ -173,11 +178,13 @@ the case. [doc/results.rst](doc/results.rst) describes each run.
 
 | Figure | Target | Measured | Make target and case |
 | --- | --- | --- | --- |
-| Lane utilization, disperse mode, sources within 512 vertices | at least 85% | 89.8% (window hit rate 88.8%) | `make perf`, `perf_lane_utilization` |
-| Lane utilization, concentrated only, sources within 512 vertices | reported | 84.9% (window hit rate 89.7%) | `make perf`, `perf_lane_utilization` |
-| Read channel busy on window misses | at least 85% | 92.5% | `make perf`, `perf_read_busy` |
-| Feature bytes, half the blocks zero, against skipping off | at most 55% | 50.1% | `make perf`, `perf_feature_bytes` |
-| Array enable, d_in = 16 (40 tiles) | at most 3,200 cycles | 1,874 cycles | `make perf`, `perf_array_enable` |
+| Lane utilization, disperse mode, sources within 512 vertices | at least 85% | 89.9% (window hit rate 88.9%) | `make perf`, `perf_lane_utilization` |
+| Lane utilization, concentrated only, sources within 512 vertices | reported | 85.1% (window hit rate 89.7%) | `make perf`, `perf_lane_utilization` |
+| Read channel busy on window misses, latency 100 to 250 | at least 85% | 99.0% | `make perf`, `perf_read_busy` |
+| Read channel busy on window misses, latency fixed at 100 | at least 85% | 99.1% | `make perf`, `perf_read_busy_100` |
+| Read channel busy on window misses, latency fixed at 250 | at least 85% | 86.7% | `make perf`, `perf_read_busy_250` |
+| Feature bytes, half the blocks zero, against skipping off | at most 55% | 50.0% | `make perf`, `perf_feature_bytes` |
+| Array enable, d_in = 16 (40 tiles) | at most 3,200 cycles | 1,912 cycles | `make perf`, `perf_array_enable` |
 | Array enable, d_in = 3,712 (one isolated tile) | at most 3,776 cycles | 3,763 cycles | `make perf`, `perf_array_enable` |
 | Array enable, d_in = 4,096 with the array waiting 8,512 cycles for weights (4 tiles) | at most 16,640 cycles | 16,510 cycles | `make test`, `weights_stall` |
 | Weight wait, Citeseer's layer (d_in = 3,712, d_out = 64, six tiles) | at most 10% of MAC cycles | 0.0% (0 of 44,544) | `make perf`, `perf_weight_stream_citeseer` |
@@ -185,23 +192,30 @@ the case. [doc/results.rst](doc/results.rst) describes each run.
 
 ## Synthesis and layout
 
-`make synth` synthesizes each unit at the ASAP7 slow corner. Every unit and
-the whole top meet the 2,222 ps clock in the synthesis estimate. No unit
-synthesized alone has a group of failing paths that misses on logic alone,
-that is by more than the delay of its nets over the slew limit, which layout
-buffers. The whole top has one such group of 12.2 ps (see the known issues).
+The constraints split each period between the two sides of every port: the
+output delay of the sending unit and the input delay of the receiving unit add
+up to one period, so a path between units that meets both layouts meets the
+clock. By default each side gets half. The reset port's input delay is a
+quarter of the period, because the reset comes straight from the reset
+synchronizer's last register. Where one side of a boundary inside an engine is
+a register, `split_boundary` in `syn/gna_top.sdc` moves the split between the
+two layout units, with its reason, and both are laid out with it.
+[doc/results.rst](doc/results.rst) lists the splits.
 
+`make synth` synthesizes each unit at the ASAP7 slow corner, and every layout
+unit meets the 2,222 ps clock in the synthesis estimate under these budgets.
 `make pnr` lays out the block unit by unit, and gna_simd and gna_comb by their
-modules. At both corners all 24 layouts pass the release check: every net
-routed, no router DRC violation and no negative setup or hold slack. gna_cmd,
-gna_mem and gna_edge were laid out again for this release, each at the first
-attempt. The register-file pins that stopped four layouts in release 1.0 are
-cleared by aligning the macros to the M5 tracks and by blocking M5 over the
-strip between each regfile's pins and its obstruction. `make eqcheck` proves
-the synthesized and routed netlists of every layout equal to the RTL. The glue
-of the large units and of the top is proven as synthesized (`make
-eqcheck-glue`) and is not laid out. `make gl` runs one case on the netlist of
-the whole top from X and passes.
+modules. Under these budgets 26 of the 29 layout units were laid out again.
+Every one of them meets setup and hold at both corners with no router DRC
+violation and no unrouted net, and 22 pass the release check. gna_simd_requant
+and gna_comb_loader miss it only on their clock latency figure after two
+attempts, gna_comb_skew on its figure after one, gna_comb_wbuf's check did not
+finish, and gna_gather, gna_simd_core and gna_simd_final were not laid out
+again (see the known issues). `make eqcheck` proves the synthesized and routed
+netlists of these layouts equal to the RTL, but gna_comb_skew, gna_comb_wbuf
+and the routed gna_comb_array. The glue of the large units and of the top is proven as
+synthesized (`make eqcheck-glue`) and is not laid out. The whole top was not
+synthesized again, so `make gl` was not run on this release's design.
 
 ## Known issues
 
@@ -213,20 +227,41 @@ the whole top from X and passes.
   latency changes. Every figure is at or below the insertion delay that its own
   layout measures, by up to 70.2 ps in gna_subgraph_table, 43.7 ps in
   gna_comb_array, 43.6 ps in gna_comb_wbuf and 36.1 ps in gna_gather.
-- The hold slack at the fast corner is thin in two subgraph layouts: 1.0 ps in
-  gna_subgraph_fetch and 1.5 ps in gna_subgraph_table. Both pass.
-- The whole-top synthesis meets the estimate but has one group that misses on
-  logic alone, the finalization's scale register into a lane's requantization
-  product (12.2 ps). Such groups change from run to run with small changes
+- Under the port budgets of this release, gna_gather, gna_simd_core and
+  gna_simd_final are not laid out again (their layouts under the earlier
+  budgets of 0.35 of the period passed), so their routed netlists are not
+  proven either. gna_simd_requant and gna_comb_loader meet timing at both
+  corners but miss the release check on their clock latency figure after two
+  attempts each, by 0.66 and 0.05 ps, and gna_comb_skew by 0.94 ps after one
+  attempt, its second not finished (see doc/results.rst). gna_comb_wbuf met
+  timing and routing, but its GDS merge and release check did not finish. The
+  routed netlist of gna_comb_array is not proven equal to the RTL (its
+  synthesized netlist is), nor are gna_comb_skew and gna_comb_wbuf.
+- The AND and OR gates of gna_simd's glue on the drain valid and acknowledge
+  sit outside every layout unit, so no port budget covers them.
+- A tile whose last burst gets a write error response after every beat of it
+  has crossed the W channel counts as written, by the W-channel rule of the
+  interface specification, although the memory reported the write as failed.
+  The reference model counts no such tile, so `stop_tile_write_error`,
+  `stop_tile_write_error_bitmap`, `stop_tile_write_error_combine_first` and
+  `ctrl_error_edges` fail on the status word 0xE4 and TILES alone and are
+  listed in `dv/tests/known_issues.txt`. Whether a beat with an error response
+  counts as written needs a decision in the specification.
+- The subgraph engine's status record counts the edges and local IDs reached
+  when a batch stops, including entries never written, as the specification
+  allows for a failed batch.
+- The whole top was last synthesized in release 1.2, where it met the estimate
+  but had one group that missed on logic alone, the finalization's scale
+  register into a lane's requantization product (12.2 ps). Such groups change from run to run with small changes
   elsewhere (release 1.1 had four, of up to 60.7 ps). No unit synthesized alone
-  has one, and the layout of gna_simd_final meets setup at the slow corner by
-  79.4 ps. The mean multiply of gna_simd, with a copy of the reciprocal in each
+  has one. The mean multiply of gna_simd, with a copy of the reciprocal in each
   lane, still misses unrepaired within the delay of its nets over the slew
-  limit. Synthesized alone for their layouts, gna_simd_final keeps the scale
-  multiply (58.7 ps) and a port path (31.2 ps) on logic alone, and
-  gna_comb_out two port paths (16.9 and 11.5 ps). Their layouts meet setup at
-  the slow corner by 79.4 and 152.6 ps. gna_subgraph_cmd meets the estimate by
-  5 ps, on its APB read path from port to port.
+  limit. Synthesized alone, gna_simd_final meets the estimate by 1 ps, and its
+  unrepaired timing misses by up to 150 ps from the feature input to the ABC
+  data and the skid register and by up to 217 ps in the reciprocal multiply.
+  gna_mem's unrepaired timing misses by 258 ps from m_axi_wready_i into the
+  write buffer's pointers, behind 478 ps of slow nets, where a skid buffer on W
+  would cut the path.
 - The command unit holds the subgraph engine's stop from a batch's first error
   until the next batch starts, and the gates of the memory interface, the
   walk, the fetch, the table and the write unit take the stop as an enable, so
@@ -244,9 +279,10 @@ the whole top from X and passes.
   memory round trip. The vertex list is one single-port RAM, so the walk's reads
   wait in every cycle that assigns a new local ID. The write unit takes at most
   16 entries of a stream in 17 cycles.
-- Four source files are past the house limit of about 600 lines, mostly in
-  declarations and port maps: gna_subgraph_write.sv (740), gna_subgraph_fetch.sv
-  (684), gna_cmd.sv (640) and gna_subgraph_cmd.sv (616).
+- Six source files are past the house limit of about 600 lines, mostly in
+  declarations and port maps: gna_subgraph_write.sv (741), gna_cmd.sv (691),
+  gna_subgraph_fetch.sv (684), gna_gather.sv (633), gna_subgraph_cmd.sv (633)
+  and gna_subgraph_walk.sv (628).
 - The subgraph table's proof is complete at two sub-tables of 4 buckets of 2
   entries, a stash of 2 and 4-bit keys, not at the shipped size, and it assumes
   keys only while a batch is open.
