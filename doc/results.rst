@@ -226,8 +226,9 @@ check only on their
 clock latency figure, which must not exceed the insertion delay that the
 layout measures: gna_simd_requant after two attempts (at 45 and 43 ps) and
 gna_comb_loader after two (at 43 and 41 ps), each tree shrinking with its
-figure. Their figures in ``syn/pnr/config.mk`` now stand one below the last
-measured delay and are not laid out. The second attempts of the other units
+figure. In ``syn/pnr/config.mk`` the loader's figure now stands at 40 ps,
+below its last measured delay, and the requantization's stays at 43 ps, and
+neither is laid out at them. The second attempts of the other units
 were these: gna_comb_out with M5 blocked over the strips of its regfile pins
 (the first left 3 violations at one pin), and the subgraph table, write unit
 and fetch with a hold margin of 25 ps (the first two missed hold at BC by 1.5
