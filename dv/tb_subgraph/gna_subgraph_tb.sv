@@ -1163,6 +1163,8 @@ module gna_subgraph_tb;
       "load", "check": format = "s";
       "inject_rd", "inject_wr", "apb_read", "read_range": format = "hhh";
       "apb_write", "write_range", "lookup_range", "ring_range", "allow_error": format = "hh";
+      "apb_nonzero": format = "hh";
+      "apb_write_read": format = "hhhhh";
       "poll": format = "hhhd";
       "abort_after_read": format = "hhdd";
       "abort_after_error": format = "shhdd";
@@ -1328,6 +1330,53 @@ module gna_subgraph_tb;
                        expected,
                        mask
                        ));
+      end
+
+      "apb_nonzero": begin
+        u_apb.read(offset, data);
+        if ($isunknown(data & expected) || (data & expected) == '0)
+          script_error(
+              $sformatf(
+              "apb_nonzero 0x%03h: read 0x%08h, zero under mask 0x%08h", offset, data, expected));
+        else $display("TB 0x%03h reads 0x%08h, nonzero", offset, data);
+      end
+
+      "apb_write_read": begin
+        logic [ApbAddrWidth-1:0] read_offset;
+        logic [ApbDataWidth-1:0] read_expected;
+        logic [ApbDataWidth-1:0] read_mask;
+        longint unsigned write_end;
+        read_offset = ApbAddrWidth'(number[3]);
+        read_expected = ApbDataWidth'(number[4]);
+        read_mask = ApbDataWidth'(number[5]);
+        u_apb.write(offset, expected);
+        if (offset == CtrlOffset && expected[ClearCountersBit]) restart_counts();
+        write_end = cycles;
+
+        // Read in the transfer right after the write, with no idle cycle between
+        u_apb.read_at_edge(read_offset, data);
+        if (cycles - write_end != 2)
+          script_error(
+              $sformatf(
+              "apb_write_read: the read ended %0d cycles after the write", cycles - write_end));
+        else if ((data & read_mask) !== (read_expected & read_mask))
+          script_error($sformatf(
+                       "apb_write_read 0x%03h 0x%08h: next read of 0x%03h gave 0x%08h, expected 0x%08h under mask 0x%08h",
+                       offset,
+                       expected,
+                       read_offset,
+                       data,
+                       read_expected,
+                       read_mask
+                       ));
+        else
+          $display(
+              "TB write 0x%03h 0x%08h, then read 0x%03h 0x%08h in the next transfer",
+              offset,
+              expected,
+              read_offset,
+              data
+          );
       end
 
       "poll": begin
