@@ -662,6 +662,11 @@ of the block, so the table's sweep starts from random RAM contents. See
    * - Abort, reset, epochs
      - ``sg_abort``, ``sg_reset_traffic``, ``sg_back_to_back_shared``,
        ``sg_epochs`` (an epoch wrap after a reset, from random RAM contents)
+   * - Registers read in the transfer right after a write
+     - ``sg_regs_read_after_write`` (every writable field, writes to the
+       read-only registers, IRQ_STATUS W1C, CLEAR_ERROR and ring writes while
+       busy), ``sg_clear_counters_read`` (each counter nonzero, then
+       CLEAR_COUNTERS and a read of it)
    * - Performance targets
      - ``sg_perf_limit_use``, ``sg_perf_table_bound``, ``sg_perf_latency``
 

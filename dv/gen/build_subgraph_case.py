@@ -45,6 +45,11 @@ REG_ERR_CODE = 0x028
 REG_ARB_SHARE = 0x040
 REG_RD_QUOTA = 0x044
 REG_SWEEP_CYCLES = 0x148
+COUNTERS = {"CYCLES": 0x100, "SPAN_CYCLES": 0x104, "ID_USE": 0x108, "SPAN_LOOKUPS": 0x10C,
+            "LIMIT_USE": 0x110, "SWEEP_CYCLES": REG_SWEEP_CYCLES}
+COUNTERS.update(sm.COUNTER_OFFSETS)
+ERROR_REGISTERS = {"STATUS": (REG_STATUS, 0x2), "ERR_CODE": (REG_ERR_CODE, 0xFFFFFFFF),
+                   "ERR_ADDR_LO": (0x02C, 0xFFFFFFFF), "ERR_INDEX": (0x034, 0xFFFFFFFF)}
 BLOCK_ID = 0x474E5301
 CTRL_ENABLE = 0x1
 CTRL_CLEAR_ERROR = 0x4
@@ -542,8 +547,11 @@ class SubgraphCaseBuilder:
             for offset, value in ((REG_RING_BASE_LO, ring["base"] & 0xFFFFFF80),
                                   (REG_RING_BASE_HI, ring["base"] >> 32),
                                   (REG_RING_SIZE, ring["size"])):
-                s.apb_write(offset, value ^ 0x5A00)
-                s.apb_read(offset, value)
+                if step.get("back_to_back"):
+                    self.write_read(offset, value ^ 0x5A00, offset, value)
+                else:
+                    s.apb_write(offset, value ^ 0x5A00)
+                    s.apb_read(offset, value)
         else:
             self.irq_enable = number(step["value"])
             s.apb_write(REG_IRQ_ENABLE, self.irq_enable)
@@ -551,9 +559,120 @@ class SubgraphCaseBuilder:
     def step_clear_error(self, step):
         self.script.add("clear_inject")
         self.arm_pending()
-        self.script.apb_write(REG_CTRL, CTRL_ENABLE | CTRL_CLEAR_ERROR)
+        if "read" in step:
+            self.clear_error_read(step["read"])
+        else:
+            self.script.apb_write(REG_CTRL, CTRL_ENABLE | CTRL_CLEAR_ERROR)
         self.script.apb_read(REG_ERR_CODE, 0)
         self.halted = False
+
+    # Reads in the transfer right after a write
+
+    def write_read(self, offset, value, read_offset, expected, mask=0xFFFFFFFF):
+        self.script.add("apb_write_read", "%03x" % offset, "%08x" % (value & 0xFFFFFFFF),
+                        "%03x" % read_offset, "%08x" % (expected & 0xFFFFFFFF),
+                        "%08x" % (mask & 0xFFFFFFFF))
+
+    def clear_read(self, name):
+        """CLEAR_COUNTERS with the idle block, the counter nonzero before it and zero in the
+        next transfer, then every counter zero."""
+        if name not in COUNTERS:
+            raise CaseError("clear_read names no counter: %s" % name)
+        s = self.script
+        s.add("apb_nonzero", "%03x" % COUNTERS[name], "ffffffff")
+        self.write_read(REG_CTRL, CTRL_ENABLE | CTRL_CLEAR_COUNTERS, COUNTERS[name], 0)
+        for offset in sorted(COUNTERS.values()):
+            s.apb_read(offset, 0)
+
+    def clear_error_read(self, name):
+        """CLEAR_ERROR with the register nonzero before it and zero in the next transfer."""
+        if name not in ERROR_REGISTERS:
+            raise CaseError("clear_error cannot read %s nonzero before the clear" % name)
+        if self.pending:
+            raise CaseError("clear_error with a read needs the ring empty, so it stays idle")
+        offset, mask = ERROR_REGISTERS[name]
+        self.script.add("apb_nonzero", "%03x" % offset, "%08x" % mask)
+        self.write_read(REG_CTRL, CTRL_ENABLE | CTRL_CLEAR_ERROR, offset, 0, mask)
+
+    def irq_pairs(self):
+        """Partial and full W1C writes of IRQ_STATUS, each read in the next transfer."""
+        if self.irq_bits != 0x3:
+            raise CaseError("irq_pairs needs both interrupt bits set")
+        for value, left in ((0x0, 0x3), (0xFFFFFFFC, 0x3), (0x1, 0x2), (0x1, 0x2), (0x2, 0x0)):
+            self.write_read(REG_IRQ_STATUS, value, REG_IRQ_STATUS, left)
+
+    def register_pairs(self):
+        """Every writable field and a write to each read-only register, each read in the next
+        transfer with the ring empty and idle, then the values the case runs with again."""
+        if self.pending or self.halted:
+            raise CaseError("register_pairs needs the ring empty and running")
+        ring = self.ring
+        head = ring["head"]
+        other = (head + 1) % ring["size"]
+        base_low = ring["base"] & 0xFFFFFF80
+        base_high = ring["base"] >> 32
+        registers = self.case.get("registers", {})
+        arb_share = number(registers.get("arb_share", dict(RESET_VALUES)[REG_ARB_SHARE]))
+        rd_quota = number(registers.get("rd_quota", dict(RESET_VALUES)[REG_RD_QUOTA]))
+        status = STATUS_EMPTY | self.last_epoch << 8
+        status_mask = STATUS_BUSY | STATUS_ERROR | STATUS_EMPTY | STATUS_HOP | STATUS_EPOCH
+        if not self.last_epoch_known:
+            status_mask &= ~STATUS_EPOCH
+
+        # Control bits: ENABLE reads back, the command bits read 0
+        pairs = [(REG_CTRL, 0x0, REG_CTRL, 0x0), (REG_CTRL, 0x1, REG_CTRL, 0x1),
+                 (REG_CTRL, 0xE, REG_CTRL, 0x0), (REG_CTRL, 0xFFFFFFFF, REG_CTRL, 0x1),
+                 (REG_CTRL, 0x0, REG_CTRL, 0x0)]
+
+        # Ring with ENABLE clear, so a tail past the head fetches nothing
+        pairs += [(REG_RING_TAIL, other, REG_RING_TAIL, other),
+                  (REG_RING_TAIL, other, REG_STATUS, status & ~STATUS_EMPTY),
+                  (REG_RING_TAIL, head, REG_STATUS, status),
+                  (REG_RING_TAIL, 0xFFFF0000 | head, REG_RING_TAIL, head),
+                  (REG_RING_BASE_LO, 0xFFFFFFFF, REG_RING_BASE_LO, 0xFFFFFF80),
+                  (REG_RING_BASE_LO, 0x5A5A5A5A, REG_RING_BASE_LO, 0x5A5A5A00),
+                  (REG_RING_BASE_LO, base_low, REG_RING_BASE_LO, base_low),
+                  (REG_RING_BASE_HI, 0xFFFFFFFF, REG_RING_BASE_HI, 0xFF),
+                  (REG_RING_BASE_HI, 0x5A, REG_RING_BASE_HI, 0x5A),
+                  (REG_RING_BASE_HI, base_high, REG_RING_BASE_HI, base_high),
+                  (REG_RING_SIZE, 0xFFFFFFFF, REG_RING_SIZE, 0xFFFF),
+                  (REG_RING_SIZE, 0x5A5A, REG_RING_SIZE, 0x5A5A),
+                  (REG_RING_SIZE, ring["size"], REG_RING_SIZE, ring["size"])]
+
+        # Interrupt enables, with no interrupt bit set
+        pairs += [(REG_IRQ_ENABLE, 0xFFFFFFFF, REG_IRQ_ENABLE, 0x3),
+                  (REG_IRQ_ENABLE, 0x1, REG_IRQ_ENABLE, 0x1),
+                  (REG_IRQ_ENABLE, 0x2, REG_IRQ_ENABLE, 0x2),
+                  (REG_IRQ_ENABLE, 0x0, REG_IRQ_ENABLE, 0x0),
+                  (REG_IRQ_ENABLE, self.irq_enable, REG_IRQ_ENABLE, self.irq_enable)]
+
+        # Shares and quotas, each field alone and then the case's values
+        pairs += [(REG_ARB_SHARE, 0xFFFFFFFF, REG_ARB_SHARE, 0x00FFFFFF),
+                  (REG_ARB_SHARE, 0x000000A5, REG_ARB_SHARE, 0x000000A5),
+                  (REG_ARB_SHARE, 0x00005A00, REG_ARB_SHARE, 0x00005A00),
+                  (REG_ARB_SHARE, 0x00C30000, REG_ARB_SHARE, 0x00C30000),
+                  (REG_ARB_SHARE, 0x0, REG_ARB_SHARE, 0x0),
+                  (REG_ARB_SHARE, arb_share, REG_ARB_SHARE, arb_share)]
+        for pair in pairs:
+            self.write_read(*pair)
+
+        # Leave the quota bits outside the two fields unchecked. The GNN engine's register
+        # returns them as written, while this block's map says that they read zero.
+        for value in (0xFFFFFFFF, 0x00000041, 0x00004000, 0x00007F00, 0x0000007F, 0x0, rd_quota):
+            self.write_read(REG_RD_QUOTA, value, REG_RD_QUOTA, value, 0x7F7F)
+
+        # Writes to read-only registers change nothing
+        counters = sorted(COUNTERS.values())
+        read_only = [(REG_ID, BLOCK_ID, 0xFFFFFFFF), (REG_STATUS, status, status_mask),
+                     (REG_RING_HEAD, head, 0xFFFFFFFF)]
+        read_only += [(offset, 0, 0xFFFFFFFF) for offset in
+                      (REG_ERR_CODE, 0x02C, 0x030, 0x034, counters[0], counters[-1])]
+        for offset, value, mask in read_only:
+            self.write_read(offset, 0xFFFFFFFF ^ value, offset, value, mask)
+
+        # Enable the ring again
+        self.write_read(REG_CTRL, CTRL_ENABLE, REG_CTRL, CTRL_ENABLE)
+        self.disabled = False
 
     def forget_outputs(self, batch, status):
         desc = batch["desc"]
@@ -717,7 +836,10 @@ class SubgraphCaseBuilder:
 
         # Interrupt bits, then clear them
         s.apb_read(REG_IRQ_STATUS, self.irq_bits, 0x3)
-        s.apb_write(REG_IRQ_STATUS, 0x3)
+        if step.get("irq_pairs"):
+            self.irq_pairs()
+        else:
+            s.apb_write(REG_IRQ_STATUS, 0x3)
         s.add("irq_level", 0)
         self.irq_bits = 0
 
@@ -740,7 +862,10 @@ class SubgraphCaseBuilder:
                 if key in ("BATCHES", "RD_BYTES_DESC"):
                     continue
                 s.apb_read(offset, counters.get(key, 0))
-        s.apb_write(REG_CTRL, CTRL_ENABLE | CTRL_CLEAR_COUNTERS)
+        if "clear_read" in step:
+            self.clear_read(step["clear_read"])
+        else:
+            s.apb_write(REG_CTRL, CTRL_ENABLE | CTRL_CLEAR_COUNTERS)
         self.window = {"counters": {}, "exact": True, "sweeps": 0, "batches": 0,
                        "desc_bytes": 0, "label": None}
         self.halted = bool(error)
@@ -819,6 +944,8 @@ class SubgraphCaseBuilder:
                 self.step_clear_error(step)
             elif op in ("disable", "enable", "abort_idle", "busy_ring_write", "irq_enable"):
                 self.step_control(step)
+            elif op == "register_pairs":
+                self.register_pairs()
             else:
                 raise CaseError("unknown step %s" % op)
         if self.pending:
