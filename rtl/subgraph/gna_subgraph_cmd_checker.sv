@@ -44,7 +44,10 @@ module gna_subgraph_cmd_checker
     input logic             abort,
     input logic             mem_err_valid,
     input logic             err_valid,
-    input logic      [ 3:0] err_code
+    input logic      [ 3:0] err_code,
+    // Every counter reads zero
+    input logic             clear_counters,
+    input logic             counters_zero
 );
 
   localparam strb_t StatusStrobes = {{32{1'b1}}, {32{1'b0}}};
@@ -165,6 +168,11 @@ module gna_subgraph_cmd_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) !head_advance |=> $stable(head))
   else $error("gna_subgraph_cmd: ring head moved outside the end of a batch");
 
+  // Counters
+  counters_zero_after_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_counters |=> counters_zero [* 2])
+  else $error("gna_subgraph_cmd: a counter reads non-zero right after CLEAR_COUNTERS");
+
   irq_follows_registers :
   assert property (@(posedge clk_i) disable iff (!rst_ni) irq == |(irq_status & irq_enable))
   else $error("gna_subgraph_cmd: interrupt differs from its registers");
@@ -207,5 +215,7 @@ bind gna_subgraph_cmd gna_subgraph_cmd_checker u_checker (
     .abort            (abortable && abort_req),
     .mem_err_valid    (mem_ctrl.err_valid),
     .err_valid        (err_valid),
-    .err_code         (err_code)
+    .err_code         (err_code),
+    .clear_counters   (clear_counters),
+    .counters_zero    (counters == '0)
 );

@@ -242,12 +242,18 @@ module gna_subgraph_cmd_counters
     end
   end
 
+  // Read zero while the clear is in hand, the value every counter holds a
+  // cycle later. The transfer after a CLEAR_COUNTERS write takes its read data
+  // in this cycle.
   always_comb begin
     count_o = count_q;
     count_o[SG_CNT_SPAN_CYCLES] = span_count_q[SpanCycles];
     count_o[SG_CNT_ID_USE] = span_count_q[SpanIdUse];
     count_o[SG_CNT_SPAN_LOOKUPS] = span_count_q[SpanLookups];
     count_o[SG_CNT_LIMIT_USE] = span_count_q[SpanLimitUse];
+    if (clear_q) begin
+      count_o = '0;
+    end
   end
 
 endmodule
