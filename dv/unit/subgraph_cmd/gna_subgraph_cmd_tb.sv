@@ -256,6 +256,8 @@ module gna_subgraph_cmd_tb;
   logic [6:0] client_ids;
   logic client_addr;
   logic client_beat;
+  logic [1:0] client_reader;
+  logic client_write_beat;
   err_code_e mem_err_code;
   client_e mem_err_client;
   addr_t mem_err_addr;
@@ -272,14 +274,14 @@ module gna_subgraph_cmd_tb;
     mem_bus.rd_addr_valid = client_addr;
     mem_bus.rd_addr_client = client_addr ? 2'd1 : 2'd0;
     mem_bus.rd_beat_valid = client_beat;
-    mem_bus.rd_beat_client = client_beat ? 2'd1 : 2'd0;
+    mem_bus.rd_beat_client = client_beat ? client_reader : 2'd0;
     if (rd_addr_due.size() != 0) begin
       if (rd_addr_due[0] == cycle) mem_bus.rd_addr_valid = 1'b1;
     end
     if (rd_beat_due.size() != 0) begin
       if (rd_beat_due[0] == cycle) mem_bus.rd_beat_valid = 1'b1;
     end
-    mem_bus.wr_beat_valid = 1'b0;
+    mem_bus.wr_beat_valid = client_write_beat;
   end
 
   // Report a failing descriptor beat as the memory interface does, with the
@@ -381,6 +383,47 @@ module gna_subgraph_cmd_tb;
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
+  endtask
+
+  // Write, then read with the read's setup phase in the cycle after the
+  // write's access phase
+  task automatic write_then_read(input logic [11:0] write_addr, input logic [31:0] write_data,
+                                 input logic [11:0] read_addr, output logic [31:0] data);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = write_addr;
+    pwdata = write_data;
+    @(negedge clk);
+    penable = 1'b1;
+    #0.5;
+    if (!pready) fail($sformatf("pready low in the access to 0x%03h", write_addr));
+    if (pslverr) fail($sformatf("pslverr on a write to 0x%03h", write_addr));
+    @(negedge clk);
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = read_addr;
+    @(negedge clk);
+    penable = 1'b1;
+    #0.5;
+    if (!pready) fail($sformatf("pready low in the access to 0x%03h", read_addr));
+    if (pslverr) fail($sformatf("pslverr on a read of 0x%03h", read_addr));
+    data = prdata;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic expect_after_write(input logic [11:0] write_addr, input logic [31:0] write_data,
+                                    input logic [11:0] read_addr, input logic [31:0] expected,
+                                    input logic [31:0] mask = '1);
+    logic [31:0] data;
+    write_then_read(write_addr, write_data, read_addr, data);
+    if ((data & mask) !== (expected & mask)) begin
+      fail($sformatf("0x%03h reads 0x%08h after 0x%08h to 0x%03h, expected 0x%08h (mask 0x%08h)",
+                     read_addr, data, write_data, write_addr, expected, mask));
+    end
   endtask
 
   task automatic write_reg(input logic [11:0] addr, input logic [31:0] data);
@@ -536,6 +579,8 @@ module gna_subgraph_cmd_tb;
     client_ids = '0;
     client_addr = 1'b0;
     client_beat = 1'b0;
+    client_reader = 2'd1;
+    client_write_beat = 1'b0;
     status_fails = 1'b0;
     inject_err = 1'b0;
     inject_client = CLIENT_DESC;
@@ -1101,6 +1146,144 @@ module gna_subgraph_cmd_tb;
     end_test();
   endtask
 
+  // A three-hop batch in which every counter counts, through to its status
+  // record
+  task automatic run_counting_batch();
+    desc_fields_t fields;
+    int unsigned slot;
+    logic [31:0] head;
+    read_reg(SgRegRingHead, head);
+    slot = head;
+    fields = default_fields();
+    fields.hops = 3;
+    write_descriptor(slot, fields);
+    write_reg(SgRegRingTail, 32'((slot + 1) % 4));
+    wait_start(200);
+    write_busy = 1'b1;
+    fork
+      begin
+        for (int unsigned step = 0; step < 24; step++) begin
+          @(negedge clk);
+          client_addr = (step == 3);
+          client_ids = ((step > 3) && (step <= 16)) ? 7'd2 : 7'd0;
+          client_beat = (step == 10) || (step == 19);
+          client_reader = (step == 19) ? 2'd2 : 2'd1;
+          client_write_beat = (step == 6);
+          table_lookup = (step == 8);
+          table_stash_insert = (step == 9);
+          table_sweep = (step == 12);
+        end
+        @(negedge clk);
+        client_addr = 1'b0;
+        client_ids = '0;
+        client_beat = 1'b0;
+        client_reader = 2'd1;
+        client_write_beat = 1'b0;
+        table_lookup = 1'b0;
+        table_stash_insert = 1'b0;
+        table_sweep = 1'b0;
+      end
+      begin
+        send_result(2'd0, 1'b1, 1'b1, 1'b1, LookupOk, DataOk, 0);
+        send_result(2'd0, 1'b1, 1'b1, 1'b1, LookupOk, DataOk, 1);
+        send_result(2'd1, 1'b1, 1'b0, 1'b0, LookupOk, DataOk, 10);
+        send_result(2'd1, 1'b1, 1'b1, 1'b1, LookupOk, DataOk, 11);
+        send_result(2'd1, 1'b1, 1'b0, 1'b1, LookupOk, DataOk, 20);
+        send_result(2'd2, 1'b1, 1'b1, 1'b1, LookupOk, DataOk, 30);
+        send_result(2'd2, 1'b0, 1'b0, 1'b1, LookupOk, DataOk, 0);
+        send_result(2'd2, 1'b1, 1'b0, 1'b1, LookupOk, DataOk, 31);
+        send_result(2'd3, 1'b1, 1'b1, 1'b1, LookupOk, DataOk, 40);
+        send_result(2'd3, 1'b1, 1'b0, 1'b1, LookupOk, DataOk, 41);
+        send_result(2'd3, 1'b0, 1'b0, 1'b1, LookupOk, DataOk, 0);
+        send_result(2'd3, 1'b1, 1'b0, 1'b1, LookupOk, DataOk, 42);
+      end
+    join
+    write_busy = 1'b0;
+    wait_irq(200);
+    expect_reg(SgRegIrqStatus, 32'h1);
+  endtask
+
+  // A batch stopped by ABORT, which leaves an error to clear
+  task automatic run_aborted_batch();
+    int unsigned slot;
+    logic [31:0] head;
+    read_reg(SgRegRingHead, head);
+    slot = head;
+    write_descriptor(slot, default_fields());
+    write_reg(SgRegRingTail, 32'((slot + 1) % 4));
+    wait_start(200);
+    write_reg(SgRegCtrl, 32'h3);
+    wait_irq(200);
+    check_error(slot, 8, 6, 0, desc_addr(slot), 1);
+  endtask
+
+  // Every counter reads zero in the transfer right after a CLEAR_COUNTERS
+  // write, having counted before it
+  task automatic test_clear_then_read();
+    logic [11:0] addr;
+    logic [31:0] data;
+    begin_test("clear_then_read");
+    write_reg(SgRegIrqEnable, 32'd3);
+    write_reg(SgRegCtrl, 32'h1);
+    for (int unsigned index = 0; index < SgNumCounters; index++) begin
+      addr = SgRegCounterBase + 12'(4 * index);
+      run_counting_batch();
+      write_reg(SgRegIrqStatus, 32'h1);
+      read_reg(addr, data);
+      $display("test clear_then_read: counter 0x%03h reads %0d before the clear", addr, data);
+      if (data == 0) fail($sformatf("counter 0x%03h did not count before the clear", addr));
+      expect_after_write(SgRegCtrl, 32'h9, addr, 32'd0);
+    end
+    end_test();
+  endtask
+
+  // Every other write that a read can see is seen by the transfer right
+  // after it
+  task automatic test_read_after_write();
+    logic [31:0] head;
+    logic [11:0] error_regs[$] = '{SgRegStatus, SgRegErrCode, SgRegErrAddrLo, SgRegErrAddrHi,
+                                   SgRegErrIndex};
+    begin_test("read_after_write");
+
+    // Field values, with the ring idle
+    write_reg(SgRegCtrl, 32'd0);
+    expect_after_write(SgRegCtrl, 32'h1, SgRegCtrl, 32'h1);
+    expect_after_write(SgRegCtrl, 32'hE, SgRegCtrl, 32'h0);
+    expect_after_write(SgRegIrqEnable, 32'h2, SgRegIrqEnable, 32'h2);
+    expect_after_write(SgRegIrqEnable, 32'h1, SgRegIrqEnable, 32'h1);
+    expect_after_write(SgRegRingBaseLo, 32'hABCD_EF80, SgRegRingBaseLo, 32'hABCD_EF80);
+    expect_after_write(SgRegRingBaseHi, 32'h0000_005A, SgRegRingBaseHi, 32'h0000_005A);
+    expect_after_write(SgRegRingSize, 32'h0000_0007, SgRegRingSize, 32'h0000_0007);
+    expect_after_write(SgRegArbShare, 32'h0001_0203, SgRegArbShare, 32'h0001_0203);
+    expect_after_write(SgRegRdQuota, 32'h0000_2A15, SgRegRdQuota, 32'h0000_2A15);
+    read_reg(SgRegRingHead, head);
+    expect_after_write(SgRegRingTail, head + 1, SgRegRingTail, head + 1);
+    expect_after_write(SgRegRingTail, head, SgRegStatus, 32'h4, 32'h4);
+    expect_after_write(SgRegRingTail, head + 1, SgRegStatus, 32'h0, 32'h4);
+    write_reg(SgRegRingTail, head);
+    write_reg(SgRegRingBaseLo, 32'(RingBase));
+    write_reg(SgRegRingBaseHi, 32'(RingBase >> 32));
+    write_reg(SgRegRingSize, 32'd4);
+    write_reg(SgRegArbShare, 32'(SgArbShareReset));
+    write_reg(SgRegRdQuota, {17'd0, SgQuotaFetchReset, 1'b0, SgQuotaWalkReset});
+    write_reg(SgRegIrqEnable, 32'd3);
+    write_reg(SgRegCtrl, 32'h1);
+
+    // IRQ_STATUS.DONE cleared by writing one
+    run_counting_batch();
+    expect_after_write(SgRegIrqStatus, 32'h1, SgRegIrqStatus, 32'h0);
+
+    // IRQ_STATUS.ERROR, and STATUS.ERROR and each error register by CLEAR_ERROR
+    foreach (error_regs[index]) begin
+      run_aborted_batch();
+      if (index == 0) expect_after_write(SgRegIrqStatus, 32'h2, SgRegIrqStatus, 32'h0);
+      else write_reg(SgRegIrqStatus, 32'h2);
+      expect_after_write(SgRegCtrl, 32'h5, error_regs[index], 32'h0,
+                         (error_regs[index] == SgRegStatus) ? 32'h2 : 32'hFFFF_FFFF);
+    end
+    end_test();
+  endtask
+
   initial begin
     tests_run = 0;
     tests_failed = 0;
@@ -1117,6 +1300,8 @@ module gna_subgraph_cmd_tb;
     test_status_error();
     test_abort_order();
     test_span_counters();
+    test_clear_then_read();
+    test_read_after_write();
     if (tests_failed == 0) begin
       $display("PASS gna_subgraph_cmd_tb: %0d tests, %0d cycles", tests_run, cycle);
     end else begin
