@@ -108,6 +108,9 @@ module gna_cmd_counters
     end
   end
 
-  assign count_o = count_q;
+  // Read zero while the clear is pending. The transfer after a CLEAR_COUNTERS
+  // write takes its read data before count_q is cleared, which waits for the
+  // next edge of the gated clock.
+  assign count_o = clear_q ? '0 : count_q;
 
 endmodule
