@@ -660,6 +660,8 @@ module gna_comb
       .data_mark_o            (mem_wr.data_mark),
       .sent_valid_i           (mem_wr.sent_valid),
       .sent_mark_i            (mem_wr.sent_mark),
+      .rsp_valid_i            (mem_wr.rsp_valid),
+      .rsp_err_i              (mem_wr.rsp_err),
       .tile_done_o            (ctrl.comb_tile_done),
       .idle_o                 (out_idle)
   );

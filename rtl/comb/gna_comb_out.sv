@@ -72,6 +72,8 @@ module gna_comb_out
     output logic  [      WrMarkWidth-1:0]      data_mark_o,
     input  logic                               sent_valid_i,
     input  logic  [      WrMarkWidth-1:0]      sent_mark_i,
+    input  logic                               rsp_valid_i,
+    input  logic                               rsp_err_i,
     output logic                               tile_done_o,
     output logic                               idle_o
 );
@@ -564,24 +566,107 @@ module gna_comb_out
   assign {data_bitmap_o, data_tile_last, strb_o, data_o} = queue_head;
   assign data_last_o = 1'b1;
 
-  // Mark the last row beat and the last bitmap beat of each tile
+  // Mark each beat with its stream and the end of its tile
   always_comb begin
     data_mark_o = '0;
-    data_mark_o[TileRowsMark] = data_tile_last && !data_bitmap_o;
-    data_mark_o[TileBitmapMark] = data_tile_last && data_bitmap_o;
+    data_mark_o[BitmapBeatMark] = data_bitmap_o;
+    data_mark_o[TileLastMark] = data_tile_last;
   end
 
-  // Count a tile once its last row beat and its last bitmap beat are written.
-  // Beats are written in the order they are handed over, and a stop drops
-  // only beats that follow every written one, so a tile with a dropped beat
-  // never completes. The counts outlive the stop, since beats issued before it
-  // are still written, and a pass start clears what a stop left unpaired.
+  // A tile counts once every row and bitmap burst of it has an OKAY response.
+  // Each request is a single beat, and responses come in request order, which
+  // is also the order in which beats are reported, so the marks of reported
+  // beats, queued in order, name the beat that each response answers. A stop
+  // drops only beats that are never reported, so a tile with a dropped beat
+  // never completes, and the next pass start flushes the marks it leaves.
+
+  // Register the beat reports and the responses, since their ports have half a period
+  logic                   sent_valid_q;
+  logic [WrMarkWidth-1:0] sent_mark_q;
+  logic                   rsp_valid_q;
+  logic                   rsp_err_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      sent_valid_q <= 1'b0;
+      rsp_valid_q  <= 1'b0;
+    end else begin
+      sent_valid_q <= sent_valid_i;
+      rsp_valid_q  <= rsp_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sent_valid_i) begin
+      sent_mark_q <= sent_mark_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_valid_i) begin
+      rsp_err_q <= rsp_err_i;
+    end
+  end
+
+  // Queue the marks of reported beats until their responses. A beat is
+  // reported after its burst enters the 32-entry response queue of the memory
+  // interface and answered once it leaves, and both paths pass one register
+  // here, so no more than 32 marks wait.
+  localparam int unsigned MarkDepth = 32;
+
+  logic [WrMarkWidth-1:0] answered_mark;
+  logic                   marks_empty;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  gna_fifo #(
+      .Width(WrMarkWidth),
+      .Depth(MarkDepth)
+  ) u_mark_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(start_i),
+      .push_i (sent_valid_q),
+      .wdata_i(sent_mark_q),
+      .full_o (),
+      .pop_i  (rsp_valid_q),
+      .rdata_o(answered_mark),
+      .empty_o(marks_empty),
+      .count_o()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Stop completing tiles of a stream for the rest of the pass at its first
+  // error response, so that no tile after a failed burst counts either
+  logic answered_map;
+  logic answered_last;
+  logic row_error_q;
+  logic map_error_q;
+
+  assign answered_map  = answered_mark[BitmapBeatMark];
+  assign answered_last = rsp_valid_q && !rsp_err_q && answered_mark[TileLastMark];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || start_i) begin
+      row_error_q <= 1'b0;
+      map_error_q <= 1'b0;
+    end else if (rsp_valid_q && rsp_err_q) begin
+      row_error_q <= row_error_q || !answered_map;
+      map_error_q <= map_error_q || answered_map;
+    end
+  end
+
+  assign row_tile_done = answered_last && !answered_map && !row_error_q;
+  assign map_tile_done = answered_last && answered_map && !map_error_q;
+
+  // Pair the row and bitmap completions of each tile. The counts outlive a
+  // stop, since bursts issued before it are still answered, and a pass start
+  // clears what a stop left unpaired. After an error in one stream the count
+  // of the other can wrap, which is harmless because it is never paired again
+  // in that pass.
   logic [1:0] row_tiles_q;
   logic [1:0] map_tiles_q;
 
-  assign row_tile_done = sent_valid_i && sent_mark_i[TileRowsMark];
-  assign map_tile_done = sent_valid_i && sent_mark_i[TileBitmapMark];
-  assign tile_done_o   = (row_tiles_q != '0) && (!bitmap_en_q || (map_tiles_q != '0));
+  assign tile_done_o = (row_tiles_q != '0) && (!bitmap_en_q || (map_tiles_q != '0));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || start_i) begin
@@ -593,8 +678,11 @@ module gna_comb_out
     end
   end
 
+  // Stay busy while reported beats wait for responses, to keep a pass from
+  // ending before its last tiles count
   assign idle_o = desc_empty && row_empty && map_empty && bypass_empty && queue_empty
                && !vertex_valid_q && !map_valid_q && (line_mask_q == '0) && !tile_done_o
-               && (stopped_q || ((row_tiles_q == '0) && (map_tiles_q == '0)));
+               && !sent_valid_q && !rsp_valid_q
+               && (stopped_q || (marks_empty && (row_tiles_q == '0) && (map_tiles_q == '0)));
 
 endmodule

@@ -21,9 +21,11 @@ package gna_pkg;
   localparam int unsigned MemWriters = 2;
   localparam int unsigned WrMarkWidth = 2;
 
-  // Write beat marks of the last row and the last bitmap of a tile
-  localparam int unsigned TileRowsMark = 0;
-  localparam int unsigned TileBitmapMark = 1;
+  // Write-back beat marks. One bit sets bitmap beats apart from row beats, and
+  // the other marks the last beat of a tile in its stream, so a zero mark is a
+  // row beat that ends no tile.
+  localparam int unsigned BitmapBeatMark = 0;
+  localparam int unsigned TileLastMark = 1;
   localparam int unsigned MemShareWidth = 8;
   localparam int unsigned MemQuotaWidth = 7;
 
