@@ -262,6 +262,20 @@ module gna_tb;
       .reads_checked_o(irq_reads_checked)
   );
 
+  // Setup phases that directly follow an access phase, for the back-to-back transfers
+  logic apb_access_q;
+  bit apb_setup_follows;
+
+  initial begin
+    apb_access_q = 1'b0;
+    apb_setup_follows = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (psel === 1'b1 && penable !== 1'b1) apb_setup_follows <= apb_access_q;
+    apb_access_q <= psel === 1'b1 && penable === 1'b1;
+  end
+
   // Port counts since the last reset or counter clear
   longint unsigned cycles;
   longint unsigned read_busy;
@@ -786,6 +800,13 @@ module gna_tb;
     tb_error($sformatf("script line %0d: %s", line_number, message));
   endfunction
 
+  // Fail a transfer whose setup phase did not follow the previous access phase
+  function automatic void check_back_to_back(string command, logic [ApbAddrWidth-1:0] offset);
+    if (!apb_setup_follows)
+      script_error($sformatf("%s 0x%03h: an idle cycle came before the setup phase", command,
+                             offset));
+  endfunction
+
   // Argument kinds of each command: d decimal, h hex, s word
   function automatic bit command_format(input string name, output string format);
     case (name)
@@ -801,8 +822,9 @@ module gna_tb;
       "axi_rd_latency", "axi_wr_latency": format = "dd";
       "axi_stall": format = "ddddd";
       "load", "check": format = "s";
-      "inject_rd", "inject_wr", "apb_read": format = "hhh";
-      "apb_write", "count_range", "weight_client_range": format = "hh";
+      "inject_rd", "inject_wr", "apb_read", "apb_read_next": format = "hhh";
+      "apb_write", "apb_write_next", "apb_read_nonzero": format = "hh";
+      "count_range", "weight_client_range": format = "hh";
       "quiet_arm": format = "hd";
       "drain_arm": format = "hh";
       "status_records": format = "d";
@@ -927,21 +949,39 @@ module gna_tb;
         else $display("TB %0d error pairs released", number[1]);
       end
 
-      "apb_write": begin
-        u_apb.write(offset, expected);
+      "apb_write", "apb_write_next": begin
+        if (words[0] == "apb_write") u_apb.write(offset, expected);
+        else begin
+          u_apb.write_at_edge(offset, expected);
+          check_back_to_back(words[0], offset);
+        end
         if (offset == CtrlOffset && expected[ClearCountersBit]) restart_counts();
       end
 
-      "apb_read": begin
-        u_apb.read(offset, data);
+      "apb_read", "apb_read_next": begin
+        if (words[0] == "apb_read") u_apb.read(offset, data);
+        else begin
+          u_apb.read_at_edge(offset, data);
+          check_back_to_back(words[0], offset);
+        end
         if ((data & mask) !== (expected & mask))
           script_error($sformatf(
-                       "apb_read 0x%03h: read 0x%08h, expected 0x%08h under mask 0x%08h",
+                       "%s 0x%03h: read 0x%08h, expected 0x%08h under mask 0x%08h",
+                       words[0],
                        offset,
                        data,
                        expected,
                        mask
                        ));
+      end
+
+      "apb_read_nonzero": begin
+        u_apb.read(offset, data);
+        mask = ApbDataWidth'(number[2]);
+        if ((data & mask) == '0)
+          script_error($sformatf("apb_read_nonzero 0x%03h: read 0x%08h, zero under mask 0x%08h",
+                                 offset, data, mask));
+        else $display("TB register 0x%03h reads 0x%08h", offset, data);
       end
 
       "wait_irq": begin
