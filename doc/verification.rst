@@ -30,7 +30,9 @@ Testbench
   under its own client 0 before the aggregate pass, so they take none of the
   weight client's IDs;
 * an APB host and a script interpreter, so that each case is a generated
-  script of register accesses, waits, resets and memory checks;
+  script of register accesses, waits, resets and memory checks. A transfer can
+  be issued back to back, with its setup phase in the cycle after the previous
+  access phase, and the bench fails the run when an idle cycle came between;
 * knobs that write ABORT a set number of cycles after the first read of an
   address range is issued or after the first error response, and that hold the
   next read burst touching a chosen beat for a fixed latency;
@@ -333,6 +335,13 @@ alone, so the case fails on any other problem.
    * - Ring, registers and arbitration
      - ``chain_ring``, ``cov_ring_control``, ``cov_quota_share_min``,
        ``cov_quota_share_max``
+   * - Register writes seen by the next transfer, with no idle cycle between
+     - ``regs_read_after_write`` (every writable field, RING_TAIL and
+       STATUS.EMPTY, IRQ_ENABLE and the W1C bits of IRQ_STATUS, writes to
+       read-only registers and to the ring registers while a job runs, and
+       CLEAR_ERROR on STATUS.ERROR and each error register),
+       ``regs_clear_counters_read`` (each counter made nonzero by a job and
+       read right after CLEAR_COUNTERS)
    * - Memory behaviour
      - ``page_boundaries``, ``cov_backpressure_heavy``, ``cov_latency_zero``,
        ``random_concentrated``, ``random_concentrated_long``, ``random_full``

@@ -443,9 +443,12 @@ class CaseBuilder:
         s.apb_read(REG["RING_BASE_LO"], ring.base & 0xFFFFFF00)
         s.apb_read(REG["RING_BASE_HI"], ring.base >> 32, 0xFF)
         s.apb_read(REG["RING_SIZE"], ring.size, 0xFFFF)
+        self.held = {"ARB_SHARE": RESET_VALUES["ARB_SHARE"],
+                     "RD_QUOTA": RESET_VALUES["RD_QUOTA"]}
         for name, value in self.case.get("registers", {}).items():
             s.apb_write(REG[name], number(value))
             s.apb_read(REG[name], number(value))
+            self.held[name] = number(value)
         s.apb_write(REG["CTRL"], CTRL_ENABLE)
         s.apb_read(REG["CTRL"], CTRL_ENABLE, 0xF)
 
@@ -501,14 +504,24 @@ class CaseBuilder:
                 self.step_disable(step, state)
             elif op == "enable":
                 s.apb_write(REG["CTRL"], CTRL_ENABLE)
+                self.read_after_enable(step, state)
             elif op == "write":
                 if state["batch"] is not None:
                     raise CaseError("register writes go between batches")
                 s.comment("write %s" % step["register"])
                 s.apb_write(REG[step["register"]], number(step["value"]))
                 s.apb_read(REG[step["register"]], number(step["value"]))
+                self.held[step["register"]] = number(step["value"])
             elif op == "ring_write_busy":
                 self.step_ring_write_busy(step, state)
+            elif op == "register_read_back":
+                self.step_register_read_back(step, state)
+            elif op == "readonly_read_back":
+                self.step_readonly_read_back(step, state)
+            elif op == "clear_counters_read":
+                self.step_clear_counters_read(step, state)
+            elif op == "clear_error_read":
+                self.step_clear_error_read(step, state)
             elif op == "irq_enable":
                 self.step_irq_enable(step, state)
             elif op == "irq_clear":
@@ -612,6 +625,15 @@ class CaseBuilder:
         ring.tail = (planned[-1][1] + 1) % ring.size
         s.comment("submit %s" % " ".join(p[0] for p in planned))
         s.apb_write(REG["RING_TAIL"], ring.tail)
+        follow = step.get("read_next")
+        if follow == "RING_TAIL":
+            s.apb_read(REG["RING_TAIL"], ring.tail, back_to_back=True)
+        elif follow == "STATUS":
+            # RING_HEAD moves only when a job ends, so the ring reads as not empty, while
+            # BUSY and PASS depend on when the fetch starts
+            s.apb_read(REG["STATUS"], 2 if state["halted"] else 0, 0x6, back_to_back=True)
+        elif follow is not None:
+            raise CaseError("submit cannot read %s in the next transfer" % follow)
 
     def count_weight_range(self, label, planned):
         """Have the testbench count the weight matrix beats of a batch that a target
@@ -874,6 +896,8 @@ class CaseBuilder:
             s.apb_read(REG["ID"], RESET_VALUES["ID"])
         elif setup != "submit_first":
             raise CaseError("unknown reset setup %s" % setup)
+        self.held = {"ARB_SHARE": RESET_VALUES["ARB_SHARE"],
+                     "RD_QUOTA": RESET_VALUES["RD_QUOTA"]}
         s.comment("ring setup")
         s.apb_write(REG["RING_BASE_LO"], ring.base & 0xFFFFFF00)
         s.apb_write(REG["RING_BASE_HI"], ring.base >> 32)
@@ -922,12 +946,156 @@ class CaseBuilder:
         s.comment("ring registers are kept while a job runs")
         s.poll(REG["STATUS"], PASS_CODES[step.get("pass", "main")] << 4 | 1, 0x31,
                10 * job["estimate"])
-        s.apb_write(REG["RING_BASE_LO"], (ring.base ^ 0x5A5A5A00) & 0xFFFFFF00)
-        s.apb_write(REG["RING_BASE_HI"], (ring.base >> 32) ^ 0xA5)
-        s.apb_write(REG["RING_SIZE"], ring.size + 7)
-        s.apb_read(REG["RING_BASE_LO"], ring.base & 0xFFFFFF00)
-        s.apb_read(REG["RING_BASE_HI"], ring.base >> 32, 0xFF)
-        s.apb_read(REG["RING_SIZE"], ring.size, 0xFFFF)
+        writes = [("RING_BASE_LO", (ring.base ^ 0x5A5A5A00) & 0xFFFFFF00,
+                   ring.base & 0xFFFFFF00, 0xFFFFFFFF),
+                  ("RING_BASE_HI", (ring.base >> 32) ^ 0xA5, ring.base >> 32, 0xFF),
+                  ("RING_SIZE", ring.size + 7, ring.size, 0xFFFF)]
+        if step.get("next"):
+            for name, value, kept, mask in writes:
+                s.apb_write(REG[name], value)
+                s.apb_read(REG[name], kept, mask, back_to_back=True)
+            return
+        for name, value, _, _ in writes:
+            s.apb_write(REG[name], value)
+        for name, _, kept, mask in writes:
+            s.apb_read(REG[name], kept, mask)
+
+    def idle_ring(self, step, state):
+        """The ring as a step that reads registers right after writes needs it: no batch
+        open, no job pending and, unless the step allows it, no error."""
+        if state["batch"] is not None or state["pending"]:
+            raise CaseError("%s needs an idle ring" % step["op"])
+        if state["halted"] and not step.get("halted_ok", False):
+            raise CaseError("%s needs a ring that is not halted" % step["op"])
+        return state["ring"]
+
+    def read_after_enable(self, step, state):
+        """CTRL, or STATUS.ERROR and STATUS.EMPTY, in the transfer after ENABLE is set. The
+        ring may start a fetch at any time after the write, so BUSY and PASS are not read."""
+        follow = step.get("read_next")
+        ring = state["ring"]
+        if follow == "CTRL":
+            self.script.apb_read(REG["CTRL"], CTRL_ENABLE, back_to_back=True)
+        elif follow == "STATUS":
+            status = (2 if state["halted"] else 0) | (4 if ring.head == ring.tail else 0)
+            self.script.apb_read(REG["STATUS"], status, 0x6, back_to_back=True)
+        elif follow is not None:
+            raise CaseError("enable cannot read %s in the next transfer" % follow)
+
+    def step_register_read_back(self, step, state):
+        """Write every writable field and read it in the next transfer, then restore it.
+        RING_TAIL moves only while ENABLE is clear, so no descriptor is fetched."""
+        s = self.script
+        ring = self.idle_ring(step, state)
+        if ring.head != ring.tail or ring.size < 3:
+            raise CaseError("register_read_back needs an empty ring of at least 3 slots")
+
+        def pair(name, value, expected, mask=0xFFFFFFFF, read=None):
+            s.apb_write(REG[name], value)
+            s.apb_read(REG[read or name], expected, mask, back_to_back=True)
+
+        s.comment("CTRL fields read back in the next transfer")
+        pair("CTRL", 0xFFFFFFFF, CTRL_ENABLE)
+        pair("CTRL", 0xFFFFFFF0, 0)
+
+        s.comment("RING_TAIL and STATUS.EMPTY with ENABLE clear")
+        ahead = (ring.head + 1) % ring.size
+        further = (ring.head + 2) % ring.size
+        pair("RING_TAIL", 0xFFFF0000 | ahead, ahead)
+        pair("RING_TAIL", 0xA5A50000 | further, 0, 0x37, read="STATUS")
+        pair("RING_TAIL", ring.head, 4, 0x37, read="STATUS")
+        pair("RING_TAIL", 0x5A5A0000 | ring.head, ring.head)
+        pair("CTRL", CTRL_ENABLE, CTRL_ENABLE)
+
+        s.comment("IRQ_ENABLE")
+        for value in (0xFFFFFFFF, 0x5A5A5A5A, 0xA5A5A5A5, 0xFFFFFFFC, state["irq_enable"]):
+            pair("IRQ_ENABLE", value, value & 3)
+            state["irq_enable"] = value & 3
+            self.track_irq(state)
+
+        s.comment("ring base and size, idle and empty")
+        base_low = ring.base & 0xFFFFFF00
+        base_high = ring.base >> 32
+        for value in (0xFFFFFFFF, 0x5A5A5AA5, base_low | 0x3C):
+            pair("RING_BASE_LO", value, value & 0xFFFFFF00)
+        for value in (0xFFFFFFFF, 0xA5A5A55A, base_high):
+            pair("RING_BASE_HI", value, value & 0xFF)
+        for value in (0xFFFFFFFF, 0x5A5AA5A5, ring.size):
+            pair("RING_SIZE", value, value & 0xFFFF)
+
+        s.comment("arbitration shares and read quotas")
+        for name in ("ARB_SHARE", "RD_QUOTA"):
+            for value in (0xFFFFFFFF, 0x5AA55AA5, 0, self.held[name]):
+                pair(name, value, value)
+
+        s.comment("unlisted offsets")
+        for offset in (0x038, 0x0FC, 0x140):
+            s.apb_write(offset, 0xFFFFFFFF)
+            s.apb_read(offset, 0, back_to_back=True)
+
+    def step_readonly_read_back(self, step, state):
+        """Write the complement of each read-only register and read it in the next
+        transfer, which must return the value it held."""
+        s = self.script
+        ring = self.idle_ring(dict(step, halted_ok=True), state)
+        code, client, address, index = state["err"]
+        status = (2 if state["halted"] else 0) | (4 if ring.head == ring.tail else 0)
+        table = [("ID", RESET_VALUES["ID"], 0xFFFFFFFF), ("STATUS", status, 0x37),
+                 ("RING_HEAD", ring.head, 0xFFFFFFFF),
+                 ("ERR_CODE", code | client << 8, 0xFFFFFFFF),
+                 ("ERR_ADDR_LO", address & 0xFFFFFFFF, 0xFFFFFFFF),
+                 ("ERR_ADDR_HI", address >> 32, 0xFFFFFFFF), ("ERR_INDEX", index, 0xFFFFFFFF)]
+        s.comment("read-only registers keep their value")
+        for name, value, mask in table:
+            s.apb_write(REG[name], ~value & 0xFFFFFFFF)
+            s.apb_read(REG[name], value, mask, back_to_back=True)
+
+    def step_clear_counters_read(self, step, state):
+        """Clear the counters and read the named ones in the transfers that follow, the first
+        in the very next transfer and each further one right after another clear. The block
+        is idle, so no event falls in the window in which a clear may miss one. The counters
+        named nonzero must be above zero before the first clear, so that it is seen."""
+        s = self.script
+        self.idle_ring(step, state)
+        offsets = dict(COUNTERS)
+        names = step.get("counters", [name for name, _ in COUNTERS])
+        s.comment("counters before the clear")
+        for name in step.get("nonzero", []):
+            s.add("apb_read_nonzero", "%03x" % offsets[name], "ffffffff")
+        s.comment("each counter read in the transfer after a CLEAR_COUNTERS write")
+        clear = CTRL_ENABLE | CTRL_CLEAR_COUNTERS
+        for position, name in enumerate(names):
+            s.apb_write(REG["CTRL"], clear, back_to_back=position > 0)
+            s.apb_read(offsets[name], 0, back_to_back=True)
+
+    def step_clear_error_read(self, step, state):
+        """CLEAR_ERROR after a failed job, with one register of the error read in the next
+        transfer and the others after it. The register must hold a nonzero value first."""
+        s = self.script
+        ring = self.idle_ring(dict(step, halted_ok=True), state)
+        if not state["halted"]:
+            raise CaseError("clear_error_read needs a halted ring")
+        code, client, address, index = state["err"]
+        before = {"STATUS": 2, "ERR_CODE": code | client << 8,
+                  "ERR_ADDR_LO": address & 0xFFFFFFFF, "ERR_ADDR_HI": address >> 32,
+                  "ERR_INDEX": index}
+        after = {"STATUS": (4 if ring.head == ring.tail else 0, 0x37),
+                 "ERR_CODE": (0, 0xFFFFFFFF), "ERR_ADDR_LO": (0, 0xFFFFFFFF),
+                 "ERR_ADDR_HI": (0, 0xFFFFFFFF), "ERR_INDEX": (0, 0xFFFFFFFF)}
+        first = step["register"]
+        if before[first] == 0:
+            raise CaseError("%s is already zero before CLEAR_ERROR" % first)
+        if state["faults"]:
+            s.add("clear_inject")
+            state["faults"] = []
+        s.comment("CLEAR_ERROR, then %s in the next transfer" % first)
+        s.apb_write(REG["CTRL"], CTRL_ENABLE | CTRL_CLEAR_ERROR)
+        s.apb_read(REG[first], *after[first], back_to_back=True)
+        for name, (value, mask) in after.items():
+            if name != first:
+                s.apb_read(REG[name], value, mask)
+        state["halted"] = False
+        state["err"] = (0, 0, 0, 0)
 
     def arm_quiet(self, desc_addr):
         """Check that the job issues no new write address, or with "reads" no new address at
@@ -1102,6 +1270,8 @@ class CaseBuilder:
         self.script.comment("IRQ_ENABLE %d with IRQ_STATUS %d%s" % (
             enable, state["irq"], " while a job runs" if running else ""))
         self.script.apb_write(REG["IRQ_ENABLE"], enable)
+        if step.get("next"):
+            self.script.apb_read(REG["IRQ_ENABLE"], enable & 3, back_to_back=True)
         state["irq_enable"] = enable & 3
         self.track_irq(state)
         if not running:
@@ -1113,6 +1283,10 @@ class CaseBuilder:
         self.script.comment("clear IRQ_STATUS bits %d of %d%s" % (
             bits, state["irq"], " while a job runs" if running else ""))
         self.script.apb_write(REG["IRQ_STATUS"], bits)
+        if step.get("next"):
+            if running:
+                raise CaseError("irq_clear reads IRQ_STATUS next only while no job runs")
+            self.script.apb_read(REG["IRQ_STATUS"], state["irq"] & ~bits, 3, back_to_back=True)
         state["irq"] &= ~bits
         self.track_irq(state)
         if not running:

@@ -131,12 +131,14 @@ class Script:
     def add(self, *words):
         self.lines.append(" ".join(str(w) for w in words))
 
-    def apb_write(self, offset, value):
-        self.add("apb_write", "%03x" % offset, "%08x" % (value & 0xFFFFFFFF))
+    # A back-to-back transfer has its setup phase right after the previous access phase
+    def apb_write(self, offset, value, back_to_back=False):
+        self.add("apb_write_next" if back_to_back else "apb_write", "%03x" % offset,
+                 "%08x" % (value & 0xFFFFFFFF))
 
-    def apb_read(self, offset, value, mask=0xFFFFFFFF):
-        self.add("apb_read", "%03x" % offset, "%08x" % (value & 0xFFFFFFFF),
-                 "%08x" % (mask & 0xFFFFFFFF))
+    def apb_read(self, offset, value, mask=0xFFFFFFFF, back_to_back=False):
+        self.add("apb_read_next" if back_to_back else "apb_read", "%03x" % offset,
+                 "%08x" % (value & 0xFFFFFFFF), "%08x" % (mask & 0xFFFFFFFF))
 
     def poll(self, offset, value, mask, timeout):
         self.add("poll", "%03x" % offset, "%08x" % value, "%08x" % mask, int(timeout))
