@@ -51,6 +51,12 @@ Testbench
 * plusargs that a case passes to the simulation (its ``plusargs`` list), with
   which a bound checker fails the run when the corner case the case was written
   for never happened (``+BYPASS_CARRY``);
+* a check of RD_BUSY, the read-byte counters and WR_BYTES after a
+  CLEAR_COUNTERS written while a job runs. Each must lie between the beats
+  seen at the ports from the cycle after the write's access phase and those
+  from two cycles before it, since events in that window may or may not be
+  counted. A case can demand that no read beat fell in the window and one fell
+  right after it, which makes the check exact;
 * a cycle watchdog that ends a hung run as a failure.
 
 The interrupt monitor takes the first read after a job has ended as the fetch
@@ -341,7 +347,10 @@ alone, so the case fails on any other problem.
        read-only registers and to the ring registers while a job runs, and
        CLEAR_ERROR on STATUS.ERROR and each error register),
        ``regs_clear_counters_read`` (each counter made nonzero by a job and
-       read right after CLEAR_COUNTERS)
+       read right after CLEAR_COUNTERS), ``regs_clear_counters_busy``
+       (CLEAR_COUNTERS while a job runs, the read and write counters checked
+       against the ports within the clear's window, and exactly when the
+       clear falls just before the first beat of a held descriptor fetch)
    * - Memory behaviour
      - ``page_boundaries``, ``cov_backpressure_heavy``, ``cov_latency_zero``,
        ``random_concentrated``, ``random_concentrated_long``, ``random_full``

@@ -288,6 +288,10 @@ def batch_checks(manifest, perf, counts_by_label, passed, notes):
             notes.append("array enable of %s not checked: the block reset clears the "
                          "counters" % label)
             continue
+        if batch.get("counters_cleared"):
+            notes.append("array enable and counters of %s not checked against the model: "
+                         "the counters were cleared while its first job ran" % label)
+            continue
         agg = perf.get(label + ".AGG_CYCLES")
         comb = perf.get(label + ".COMB_CYCLES")
         if agg is None or comb is None:

@@ -522,6 +522,8 @@ class CaseBuilder:
                 self.step_clear_counters_read(step, state)
             elif op == "clear_error_read":
                 self.step_clear_error_read(step, state)
+            elif op == "clear_counters_busy":
+                self.step_clear_counters_busy(step, state)
             elif op == "irq_enable":
                 self.step_irq_enable(step, state)
             elif op == "irq_clear":
@@ -623,8 +625,19 @@ class CaseBuilder:
             state["batch"]["jobs"].append(name)
             state["batch"]["timeout"] += job["estimate"]
         ring.tail = (planned[-1][1] + 1) % ring.size
+        clear = step.get("clear_at_fetch")
+        if clear is not None:
+            self.hold_first_fetch(clear, planned, state)
         s.comment("submit %s" % " ".join(p[0] for p in planned))
         s.apb_write(REG["RING_TAIL"], ring.tail)
+        if clear is not None:
+            # Put the access phase of the clear in the cycle before the first descriptor beat.
+            # The memory returns that beat the held latency after the address handshake, and
+            # the host starts its write one edge after seeing the handshake, then takes a setup
+            # and an access cycle, so the host waits the latency less five cycles.
+            low = planned[0][2]
+            s.add("clear_after_read", "%010x" % low, "%010x" % (low + 255), clear["cycles"] - 5,
+                  clear["cycles"] + 1000)
         follow = step.get("read_next")
         if follow == "RING_TAIL":
             s.apb_read(REG["RING_TAIL"], ring.tail, back_to_back=True)
@@ -634,6 +647,22 @@ class CaseBuilder:
             s.apb_read(REG["STATUS"], 2 if state["halted"] else 0, 0x6, back_to_back=True)
         elif follow is not None:
             raise CaseError("submit cannot read %s in the next transfer" % follow)
+
+    def hold_first_fetch(self, clear, planned, state):
+        """Hold the fetch of the batch's first descriptor, so that CLEAR_COUNTERS can be
+        written with no read beat in its window and the first descriptor beat right after
+        its access phase. The testbench fails the run when that timing is missed."""
+        batch = state["batch"]
+        if batch["outcomes"] or len(batch["jobs"]) != len(planned):
+            raise CaseError("clear_at_fetch needs the submit that opens its batch")
+        if clear["cycles"] < 20:
+            raise CaseError("clear_at_fetch needs a fetch held for 20 cycles or more")
+        low = planned[0][2]
+        self.script.comment("hold the fetch at %#x for %d cycles" % (low, clear["cycles"]))
+        self.script.add("slow_read", "%010x" % low, "%010x" % (low + 255), clear["cycles"])
+        batch["counters_cleared"] = True
+        batch["clear_exact"] = True
+        batch["tiles_known"] = False
 
     def count_weight_range(self, label, planned):
         """Have the testbench count the weight matrix beats of a batch that a target
@@ -808,6 +837,8 @@ class CaseBuilder:
         s.apb_read(REG["ERR_ADDR_LO"], address & 0xFFFFFFFF)
         s.apb_read(REG["ERR_ADDR_HI"], address >> 32, 0xFF)
         s.apb_read(REG["ERR_INDEX"], index, 0xFFFF)
+        if batch.get("counters_cleared"):
+            s.add("clear_window_check", int(batch.get("clear_exact", False)))
         for name, offset in COUNTERS:
             s.add("perf", "%s.%s" % (label, name), "%03x" % offset)
         s.add("tbcount")
@@ -1096,6 +1127,23 @@ class CaseBuilder:
                 s.apb_read(REG[name], value, mask)
         state["halted"] = False
         state["err"] = (0, 0, 0, 0)
+
+    def step_clear_counters_busy(self, step, state):
+        """CLEAR_COUNTERS while the first job of a batch runs a pass. The batch's counters
+        then cover only part of the job, so instead of the runner's batch checks the
+        testbench compares the read and write counters with the ports from the clear on."""
+        s = self.script
+        batch = state["batch"]
+        if batch is None or not state["pending"] or batch["outcomes"]:
+            raise CaseError("clear_counters_busy needs the first job of a batch pending")
+        job = self.jobs[state["pending"][0][0]]
+        during = step.get("pass", "main")
+        s.comment("CLEAR_COUNTERS during the %s pass" % during)
+        s.poll(REG["STATUS"], PASS_CODES[during] << 4 | 1, 0x31, 10 * job["estimate"])
+        s.add("wait", step.get("delay", 50))
+        s.apb_write(REG["CTRL"], CTRL_ENABLE | CTRL_CLEAR_COUNTERS)
+        batch["counters_cleared"] = True
+        batch["tiles_known"] = False
 
     def arm_quiet(self, desc_addr):
         """Check that the job issues no new write address, or with "reads" no new address at

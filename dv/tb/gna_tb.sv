@@ -15,6 +15,7 @@ module gna_tb;
   localparam logic [ApbAddrWidth-1:0] CtrlOffset = 12'h004;
   localparam int unsigned ClearCountersBit = 3;
   localparam logic [ApbDataWidth-1:0] CtrlEnableAbort = 32'h3;
+  localparam logic [ApbDataWidth-1:0] CtrlEnableClear = 32'h9;
   localparam logic [ApbAddrWidth-1:0] TilesOffset = 12'h138;
   localparam int unsigned MaxLatency = 1_000_000;
 
@@ -307,6 +308,95 @@ module gna_tb;
     end
   end
 
+  // Port counts around the last CLEAR_COUNTERS write. Events in its access cycle and in the
+  // two cycles before it may or may not be counted, so a counter read later must lie between
+  // the events from the cycle after the access phase on and those from two cycles before it.
+  localparam logic [ApbAddrWidth-1:0] RdBusyOffset = 12'h10C;
+  localparam logic [ApbAddrWidth-1:0] RdBytesOffset = 12'h110;
+  localparam int unsigned RdBytesCounters = 4;
+  localparam logic [ApbAddrWidth-1:0] WrBytesOffset = 12'h120;
+  logic clear_access;
+  logic clear_armed;
+  longint unsigned clear_cycle;
+  longint unsigned read_history[2];
+  longint unsigned write_history[2];
+  longint unsigned read_must;
+  longint unsigned read_may;
+  longint unsigned write_must;
+  longint unsigned write_may;
+  int unsigned reads_after_clear;
+  logic read_after_access;
+
+  initial begin
+    clear_armed = 1'b0;
+    read_history = '{0, 0};
+    write_history = '{0, 0};
+    reads_after_clear = 0;
+  end
+
+  assign clear_access = psel === 1'b1 && penable === 1'b1 && pwrite === 1'b1 &&
+      paddr == CtrlOffset && pwdata[ClearCountersBit] === 1'b1;
+
+  // Take the counts up to the access cycle and up to the third cycle before it
+  always @(posedge clk) begin
+    logic read_now;
+    logic write_now;
+    read_now  = rvalid === 1'b1 && rready === 1'b1;
+    write_now = wvalid === 1'b1 && wready === 1'b1;
+    read_history[0] <= read_busy;
+    read_history[1] <= read_history[0];
+    write_history[0] <= write_beats;
+    write_history[1] <= write_history[0];
+    if (clear_access) begin
+      clear_armed <= 1'b1;
+      clear_cycle <= cycles;
+      read_must <= read_busy + longint'(read_now);
+      read_may <= read_history[1];
+      write_must <= write_beats + longint'(write_now);
+      write_may <= write_history[1];
+      reads_after_clear <= 0;
+      read_after_access <= 1'b0;
+    end else if (clear_armed && cycles - clear_cycle <= 2 && read_now) begin
+      reads_after_clear <= reads_after_clear + 1;
+      if (cycles - clear_cycle == 1) read_after_access <= 1'b1;
+    end
+  end
+
+  // Check the read and write counters against the port counts since the last clear. With
+  // exact set, the clear must have had no read beat in its window and one in the cycle after
+  // its access phase, so the counters must count that beat and every later one.
+  task automatic clear_window_check(input bit exact);
+    logic [ApbDataWidth-1:0] data;
+    longint unsigned read_bytes;
+    if (!clear_armed) begin
+      script_error("clear_window_check: no CLEAR_COUNTERS write seen");
+      return;
+    end
+    if (exact && (read_must != read_may || !read_after_access))
+      script_error($sformatf("clear_window_check: %0d read beats in the window, %0d after it",
+                             read_must - read_may, int'(read_after_access)));
+    $display("TB clear at cycle %0d: %0d to %0d read beats and %0d to %0d write beats since,",
+             clear_cycle, read_busy - read_must, read_busy - read_may, write_beats - write_must,
+             write_beats - write_may);
+    $display("TB %0d read beats in the two cycles after the clear", reads_after_clear);
+    u_apb.read(RdBusyOffset, data);
+    if (data < read_busy - read_must || data > read_busy - read_may)
+      script_error($sformatf("clear_window_check: RD_BUSY %0d outside %0d to %0d", data,
+                             read_busy - read_must, read_busy - read_may));
+    read_bytes = 0;
+    for (int i = 0; i < RdBytesCounters; i++) begin
+      u_apb.read(RdBytesOffset + ApbAddrWidth'(4 * i), data);
+      read_bytes += data;
+    end
+    if (read_bytes < 64 * (read_busy - read_must) || read_bytes > 64 * (read_busy - read_may))
+      script_error($sformatf("clear_window_check: RD_BYTES total %0d outside %0d to %0d beats",
+                             read_bytes, read_busy - read_must, read_busy - read_may));
+    u_apb.read(WrBytesOffset, data);
+    if (data < 64 * (write_beats - write_must) || data > 64 * (write_beats - write_may))
+      script_error($sformatf("clear_window_check: WR_BYTES %0d outside %0d to %0d beats", data,
+                             write_beats - write_must, write_beats - write_may));
+  endtask
+
   // Read beats within the counted address range, by the address of each beat
   logic [AddrWidth-1:0] range_low;
   logic [AddrWidth-1:0] range_high;
@@ -444,11 +534,12 @@ module gna_tb;
     end
   end
 
-  // Write ABORT a set number of cycles after the first read in a range is issued. The host
-  // sees the handshake one edge late, and the log gives both cycles.
+  // Write ABORT, or another CTRL value, a set number of cycles after the first read in a
+  // range is issued. The host sees the handshake one edge late, and the log gives both cycles.
   task automatic abort_after_read(input logic [AddrWidth-1:0] low, logic [AddrWidth-1:0] high,
                                   input longint unsigned delay, longint unsigned timeout,
-                                  output bit seen);
+                                  output bit seen,
+                                  input logic [ApbDataWidth-1:0] control = CtrlEnableAbort);
     longint unsigned start;
     start = cycles;
     read_low = low;
@@ -460,9 +551,9 @@ module gna_tb;
     seen = read_hit;
     if (!seen) return;
     for (longint unsigned i = 0; i < delay; i++) @(posedge clk);
-    $display("TB read 0x%010h issued at cycle %0d, ABORT write starts at cycle %0d",
-             read_hit_address, read_hit_cycle, cycles);
-    u_apb.write(CtrlOffset, CtrlEnableAbort);
+    $display("TB read 0x%010h issued at cycle %0d, CTRL write of 0x%0h starts at cycle %0d",
+             read_hit_address, read_hit_cycle, control, cycles);
+    u_apb.write(CtrlOffset, control);
   endtask
 
   // New addresses after a job's first error or abort. An address is new in a cycle where its
@@ -818,7 +909,7 @@ module gna_tb;
       "tile_watch": format = "hddd";
       "tile_beat": format = "h";
       "tile_check": format = "";
-      "abort_after_read": format = "hhdd";
+      "abort_after_read", "clear_after_read": format = "hhdd";
       "axi_rd_latency", "axi_wr_latency": format = "dd";
       "axi_stall": format = "ddddd";
       "load", "check": format = "s";
@@ -829,6 +920,7 @@ module gna_tb;
       "drain_arm": format = "hh";
       "status_records": format = "d";
       "quiet_check": format = "";
+      "clear_window_check": format = "d";
       "poll": format = "hhhd";
       "reset_apb": format = "hd";
       "perf": format = "sh";
@@ -1049,16 +1141,24 @@ module gna_tb;
         u_mem.add_slow_read(AddrWidth'(number[1]), AddrWidth'(number[2]), int'(number[3]));
       end
 
-      "abort_after_read": begin
+      "abort_after_read", "clear_after_read": begin
         if (number[1] > number[2] || number[4] == 0 || number[3] > 64'(MaxLatency)) begin
-          script_error("abort_after_read needs LO <= HI, a delay up to 1000000 and a time-out");
+          script_error($sformatf("%s needs LO <= HI, a delay up to 1000000 and a time-out",
+                                 words[0]));
           return;
         end
-        abort_after_read(AddrWidth'(number[1]), AddrWidth'(number[2]), number[3], number[4],
-                         matched);
+        if (words[0] == "abort_after_read")
+          abort_after_read(AddrWidth'(number[1]), AddrWidth'(number[2]), number[3], number[4],
+                           matched);
+        else begin
+          abort_after_read(AddrWidth'(number[1]), AddrWidth'(number[2]), number[3], number[4],
+                           matched, CtrlEnableClear);
+          if (matched) restart_counts();
+        end
         if (!matched)
           script_error($sformatf(
-                       "abort_after_read: no read in 0x%010h to 0x%010h within %0d cycles",
+                       "%s: no read in 0x%010h to 0x%010h within %0d cycles",
+                       words[0],
                        number[1],
                        number[2],
                        number[4]
@@ -1213,6 +1313,14 @@ module gna_tb;
         $display("TBCOUNT range_first %0d", range_seen ? range_first - base_cycles : 0);
         $display("TBCOUNT range_last %0d", range_seen ? range_last - base_cycles : 0);
         $display("TBCOUNT cycles %0d", cycles - base_cycles);
+      end
+
+      "clear_window_check": begin
+        if (number[1] > 1) begin
+          script_error("clear_window_check takes 0 or 1");
+          return;
+        end
+        clear_window_check(number[1][0]);
       end
 
       "end": done = 1'b1;
