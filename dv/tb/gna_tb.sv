@@ -368,6 +368,8 @@ module gna_tb;
   task automatic clear_window_check(input bit exact);
     logic [ApbDataWidth-1:0] data;
     longint unsigned read_bytes;
+    longint unsigned read_low;
+    longint unsigned read_high;
     if (!clear_armed) begin
       script_error("clear_window_check: no CLEAR_COUNTERS write seen");
       return;
@@ -379,21 +381,24 @@ module gna_tb;
              clear_cycle, read_busy - read_must, read_busy - read_may, write_beats - write_must,
              write_beats - write_may);
     $display("TB %0d read beats in the two cycles after the clear", reads_after_clear);
+    read_low  = read_busy - read_must;
+    read_high = read_busy - read_may;
     u_apb.read(RdBusyOffset, data);
-    if (data < read_busy - read_must || data > read_busy - read_may)
+    if (longint'(data) < read_low || longint'(data) > read_high)
       script_error($sformatf("clear_window_check: RD_BUSY %0d outside %0d to %0d", data,
-                             read_busy - read_must, read_busy - read_may));
+                             read_low, read_high));
     read_bytes = 0;
     for (int i = 0; i < RdBytesCounters; i++) begin
       u_apb.read(RdBytesOffset + ApbAddrWidth'(4 * i), data);
-      read_bytes += data;
+      read_bytes += longint'(data);
     end
-    if (read_bytes < 64 * (read_busy - read_must) || read_bytes > 64 * (read_busy - read_may))
-      script_error($sformatf("clear_window_check: RD_BYTES total %0d outside %0d to %0d beats",
-                             read_bytes, read_busy - read_must, read_busy - read_may));
+    if (read_bytes < 64 * read_low || read_bytes > 64 * read_high)
+      script_error($sformatf("clear_window_check: RD_BYTES total %0d, not 64 times %0d to %0d",
+                             read_bytes, read_low, read_high));
     u_apb.read(WrBytesOffset, data);
-    if (data < 64 * (write_beats - write_must) || data > 64 * (write_beats - write_may))
-      script_error($sformatf("clear_window_check: WR_BYTES %0d outside %0d to %0d beats", data,
+    if (longint'(data) < 64 * (write_beats - write_must) ||
+        longint'(data) > 64 * (write_beats - write_may))
+      script_error($sformatf("clear_window_check: WR_BYTES %0d, not 64 times %0d to %0d", data,
                              write_beats - write_must, write_beats - write_may));
   endtask
 
