@@ -96,8 +96,8 @@ module gna_tb_apb_host
     transfer(1'b0, offset, '0, data);
   endtask
 
-  // Read with the setup phase in the cycle after the edge the caller woke on. Called as
-  // soon as another transfer returns, it follows that transfer's access phase directly.
+  // Read with the setup phase in the cycle after the edge the caller woke on. Called right
+  // after another transfer returns, it follows that transfer with no idle cycle.
   task automatic read_at_edge(input logic [ApbAddrWidth-1:0] offset,
                               output logic [ApbDataWidth-1:0] data);
     transfer(1'b0, offset, '0, data, 1'b1);
