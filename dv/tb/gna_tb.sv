@@ -604,13 +604,29 @@ module gna_tb;
   logic [AddrWidth-1:0] write_next[$];
   int unsigned write_left[$];
 
-  // Write beats of a watched tile, by beat address
+  // Write bursts waiting for their response, in the order their addresses were taken
+  logic [AxiIdWidth-1:0] response_id[$];
+  logic [AddrWidth-1:0] response_address[$];
+  int unsigned response_beats[$];
+
+  // Write beats of a watched tile, by beat address. A beat is written once it has crossed
+  // W and its burst has been answered with OKAY.
+  localparam int unsigned TileDemandNone = 0;
+  localparam int unsigned TileDemandStopInside = 1;
+  localparam int unsigned TileDemandAllOnW = 2;
   bit tile_armed;
   bit tile_seen[logic [AddrWidth-1:0]];
+  bit tile_answered[logic [AddrWidth-1:0]];
+  bit tile_late[logic [AddrWidth-1:0]];
+  logic [1:0] tile_response[logic [AddrWidth-1:0]];
+  longint unsigned tile_beat_cycle[logic [AddrWidth-1:0]];
+  longint unsigned tile_response_cycle[logic [AddrWidth-1:0]];
   logic [AddrWidth-1:0] tile_status;
   int unsigned tile_complete_count;
   int unsigned tile_stopped_count;
-  bit tile_need_stop;
+  int unsigned tile_demand;
+  bit tile_error_seen;
+  longint unsigned tile_error_cycle;
 
   initial begin
     trigger_armed = 1'b0;
@@ -618,6 +634,8 @@ module gna_tb;
     access_armed = 1'b0;
     access_seen = 1'b0;
     tile_armed = 1'b0;
+    tile_demand = TileDemandNone;
+    tile_error_seen = 1'b0;
   end
 
   // The queues change in place within the cycle, so the blocking updates are meant.
@@ -630,6 +648,9 @@ module gna_tb;
     if (rst_ni !== 1'b1) begin
       write_next.delete();
       write_left.delete();
+      response_id.delete();
+      response_address.delete();
+      response_beats.delete();
     end else begin
       // Follow the write address from its first valid cycle, as its data may come before
       // the address is taken, then take the beat of this cycle
@@ -649,8 +670,52 @@ module gna_tb;
             void'(write_next.pop_front());
             void'(write_left.pop_front());
           end
-          if (tile_armed && tile_seen.exists(address)) tile_seen[address] = 1'b1;
+          if (tile_armed && tile_seen.exists(address)) begin
+            tile_seen[address] = 1'b1;
+            tile_beat_cycle[address] = cycles;
+          end
         end
+      end
+
+      // Answer the oldest open burst of the response's ID
+      if (bvalid === 1'b1 && bready === 1'b1) begin
+        int burst;
+        burst = -1;
+        foreach (response_id[i]) begin
+          if (burst < 0 && response_id[i] == bid) burst = i;
+        end
+        if (burst < 0) begin
+          tb_error($sformatf("write response on ID %0d at cycle %0d without an open burst", bid,
+                             cycles));
+        end else begin
+          if (tile_armed) begin
+            for (int unsigned i = 0; i < response_beats[burst]; i++) begin
+              logic [AddrWidth-1:0] answered;
+              answered = response_address[burst] + AddrWidth'(i * BeatBytes);
+              if (tile_seen.exists(answered)) begin
+                tile_answered[answered] = 1'b1;
+                tile_response[answered] = bresp;
+                tile_response_cycle[answered] = cycles;
+              end
+            end
+            if (bresp[1] === 1'b1 && !tile_error_seen) begin
+              tile_error_seen  = 1'b1;
+              tile_error_cycle = cycles;
+              $display("TB error response %0d to the write at 0x%010h at cycle %0d", bresp,
+                       response_address[burst], cycles);
+            end
+          end
+          response_id.delete(burst);
+          response_address.delete(burst);
+          response_beats.delete(burst);
+        end
+      end
+
+      // Open a burst once its address is taken, as its response cannot come before that
+      if (awvalid === 1'b1 && awready === 1'b1) begin
+        response_id.push_back(awid);
+        response_address.push_back(awaddr & ~AddrWidth'(BeatBytes - 1));
+        response_beats.push_back(int'(awlen) + 1);
       end
     end
 
@@ -711,23 +776,57 @@ module gna_tb;
                trigger_cycle, access_cycle, offset);
   endtask
 
-  // Tile count in a status record and in TILES, from the write beats seen at the ports. A
-  // tile counts only once every one of its beats has been transferred on W.
+  // Tile count in a status record and in TILES, from the write beats and responses seen at
+  // the ports. A tile counts only once every one of its beats has been transferred on W and
+  // answered with OKAY.
   task automatic tile_check();
+    int unsigned crossed;
     int unsigned missing;
     int unsigned expected;
     logic [31:0] word;
     logic [ApbDataWidth-1:0] data;
     tb_beat_t status_beat;
+    crossed = 0;
     missing = 0;
-    foreach (tile_seen[address]) if (!tile_seen[address]) missing++;
+
+    // List every watched beat
+    foreach (tile_seen[address]) begin
+      bit written;
+      written = tile_seen[address] && tile_answered[address] && tile_response[address] == 2'b00;
+      if (tile_seen[address]) crossed++;
+      if (!written) missing++;
+      if (!tile_seen[address])
+        $display("TB watched beat 0x%010h: not transferred on W", address);
+      else if (!tile_answered[address])
+        $display("TB watched beat 0x%010h: W at cycle %0d, no response", address,
+                 tile_beat_cycle[address]);
+      else
+        $display("TB watched beat 0x%010h: W at cycle %0d, response %0d at cycle %0d%s", address,
+                 tile_beat_cycle[address], tile_response[address], tile_response_cycle[address],
+                 (tile_error_seen && tile_response_cycle[address] > tile_error_cycle) ?
+                 ", after the error response" : "");
+    end
     expected = (missing == 0) ? tile_complete_count : tile_stopped_count;
     status_beat = u_mem.memory.read_beat(longint'(tile_status) >> 6);
     word = status_beat[8*int'(tile_status[5:0])+:32];
-    $display("TB watched tile: %0d of %0d beats written, %0d tiles expected", tile_seen.num() -
-             missing, tile_seen.num(), expected);
-    if (tile_need_stop && missing == 0)
-      script_error("tile_check: every beat of the watched tile was written before the stop");
+    $display("TB watched tile: %0d of %0d beats on W, %0d written, %0d tiles expected", crossed,
+             tile_seen.num(), tile_seen.num() - missing, expected);
+
+    // Check that the stop fell where the case needs it
+    if (tile_demand == TileDemandStopInside && crossed == tile_seen.num())
+      script_error("tile_check: every beat of the watched tile crossed W before the stop");
+    if (tile_demand == TileDemandAllOnW && crossed != tile_seen.num())
+      script_error($sformatf("tile_check: %0d beats of the watched tile never crossed W",
+                             tile_seen.num() - crossed));
+    foreach (tile_late[address]) begin
+      if (!tile_error_seen)
+        script_error("tile_check: no error response while the tile was watched");
+      else if (!tile_seen[address] || !tile_answered[address] || tile_response[address] != 2'b00 ||
+               tile_response_cycle[address] <= tile_error_cycle)
+        script_error($sformatf(
+                     "tile_check: beat 0x%010h was not answered with OKAY after the error response",
+                     address));
+    end
     if (word !== expected)
       script_error($sformatf("tile_check: status record at 0x%010h counts %0d tiles, expected %0d",
                              tile_status, word, expected));
@@ -736,6 +835,11 @@ module gna_tb;
       script_error($sformatf("tile_check: TILES reads %0d, expected %0d", data, expected));
     tile_armed = 1'b0;
     tile_seen.delete();
+    tile_answered.delete();
+    tile_late.delete();
+    tile_response.delete();
+    tile_beat_cycle.delete();
+    tile_response_cycle.delete();
   endtask
 
   // Reset asserted in the access phase of an APB read, which then waits for pready
@@ -795,7 +899,7 @@ module gna_tb;
       "abort_after_error": format = "dd";
       "abort_at": format = "shdd";
       "tile_watch": format = "hddd";
-      "tile_beat": format = "h";
+      "tile_beat", "tile_late": format = "h";
       "tile_check": format = "";
       "abort_after_read": format = "hhdd";
       "axi_rd_latency", "axi_wr_latency": format = "dd";
@@ -1099,15 +1203,21 @@ module gna_tb;
       end
 
       "tile_watch": begin
-        if (number[4] > 1) begin
-          script_error("tile_watch takes 0 or 1 for the demand of a stop inside the tile");
+        if (number[4] > 64'(TileDemandAllOnW)) begin
+          script_error("tile_watch takes a demand of 0 (none), 1 (stop inside) or 2 (all on W)");
           return;
         end
         tile_seen.delete();
+        tile_answered.delete();
+        tile_late.delete();
+        tile_response.delete();
+        tile_beat_cycle.delete();
+        tile_response_cycle.delete();
+        tile_error_seen = 1'b0;
         tile_status = AddrWidth'(number[1]);
         tile_complete_count = int'(number[2]);
         tile_stopped_count = int'(number[3]);
-        tile_need_stop = number[4][0];
+        tile_demand = int'(number[4]);
         tile_armed = 1'b1;
       end
 
@@ -1117,6 +1227,15 @@ module gna_tb;
           return;
         end
         tile_seen[AddrWidth'(number[1])] = 1'b0;
+        tile_answered[AddrWidth'(number[1])] = 1'b0;
+      end
+
+      "tile_late": begin
+        if (!tile_armed || !tile_seen.exists(AddrWidth'(number[1]))) begin
+          script_error("tile_late needs a watched beat");
+          return;
+        end
+        tile_late[AddrWidth'(number[1])] = 1'b1;
       end
 
       "tile_check": begin
