@@ -772,8 +772,15 @@ def job_accesses(memory, desc, desc_addr, passes, sampled_by_pass):
                 _add(writes, start + offset,
                      Access(CLIENT_WRITE, p, tile, "write", burst_start, "out_row"))
             if cfg.out_bitmap_addr is not None:
-                _add(writes, floor_beat(cfg.out_bitmap_addr + 8 * v),
-                     Access(CLIENT_WRITE, p, tile, "write", False, "out_bitmap"))
+                # A bitmap line is a burst start when a vertex of this pass opens it and
+                # every vertex of the pass in it shares one tile, so one tile writes it.
+                line = floor_beat(cfg.out_bitmap_addr + 8 * v)
+                first = max(cfg.first, -(-(line - cfg.out_bitmap_addr) // 8))
+                last = min(cfg.first + cfg.count, (line + BEAT - cfg.out_bitmap_addr) // 8) - 1
+                opens = cfg.out_bitmap_addr + 8 * first == line
+                _add(writes, line,
+                     Access(CLIENT_WRITE, p, tile, "write",
+                            opens and cfg.tile_of(first) == cfg.tile_of(last), "out_bitmap"))
     return reads, writes
 
 

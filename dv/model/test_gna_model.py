@@ -539,9 +539,48 @@ def check_fault_rules():
         except gm.Unpredictable:
             continue
         raise AssertionError("fault %#x..%#x was not refused" % (fault.low, fault.high))
+    check_bitmap_line_faults()
     print("faults: unchanged, complete and unknown tiles follow the error rules, a tile "
           "with a failing write is not counted, a read error wins over a write error of the "
-          "same cycle")
+          "same cycle, a bitmap line takes a write error only when one tile writes it")
+
+
+def check_bitmap_line_faults():
+    """Write errors on output bitmap lines: a line that a vertex of the pass opens and that
+    one tile writes fails that tile, a line shared by two tiles or opened outside the pass is
+    refused."""
+    case = {
+        "name": "bitmap_faults", "seed": 32,
+        "graphs": {"g": {"kind": "uniform", "vertices": 320, "avg_degree": 3, "window": 16}},
+        "features": {"x": {"graph": "g", "d": 1024}},
+        "jobs": {"b": {"graph": "g", "features": "x", "d_out": 32, "sample_limit": 4,
+                       "dst": [10, 300], "out_bitmap": True}},
+        "steps": [{"op": "submit", "jobs": ["b"]}, {"op": "wait"}],
+    }
+    builder = CaseBuilder(case, None)
+    builder.build_graph("g", case["graphs"]["g"])
+    builder.build_features("x", case["features"]["x"])
+    builder.build_job("b", case["jobs"]["b"])
+    plan, _ = builder.plan()
+    _, slot, addr = plan[0][0]
+    cfg = gm.build_passes(gm.GnaModel(builder.memory).fetch(addr))[0]
+    assert cfg.tiles == 3 and cfg.out_bitmap_addr % 64 == 0
+
+    # Last line, vertices 296 to 299, in the last tile
+    line = gm.floor_beat(cfg.out_bitmap_addr + 8 * 296)
+    memory = builder.memory.copy()
+    outcome = gm.GnaModel(memory).run(addr, slot, [gm.Fault("wr", line, line, 2)])
+    assert (outcome.code, outcome.client, outcome.address, outcome.tiles) == (3, 4, line, 2)
+    assert memory.read_u32(addr + 0xE4) == 2
+
+    # Lines across tiles 0 and 1, and the line that vertex 8 opens before the pass
+    for vertex in (136, 8):
+        line = gm.floor_beat(cfg.out_bitmap_addr + 8 * vertex)
+        try:
+            gm.GnaModel(builder.memory.copy()).run(addr, slot, [gm.Fault("wr", line, line, 2)])
+        except gm.Unpredictable:
+            continue
+        raise AssertionError("bitmap line of vertex %d was not refused" % vertex)
 
 
 def check_array_tiles():
