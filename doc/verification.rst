@@ -40,9 +40,12 @@ Testbench
   transferred. The bench measures the offset at the ports and fails the run
   when it differs;
 * a tile watch that follows every row and bitmap beat of one tile on the W
-  channel and then checks the status record's tile count and TILES. The tile
-  must count only if every beat of it was transferred, and a case can demand
-  that the stop came before the last of them;
+  channel and its write response, logs the cycles of both, and then checks the
+  status record's tile count and TILES. The tile must count only if every beat
+  of it was transferred and answered with OKAY. A case can demand that the stop
+  came before the last beat crossed W, or that every beat crossed W, and it can
+  name rows that must be answered with OKAY after the job's first error
+  response;
 * checks, switched on by a case, that no new address other than the status
   record follows a job's error or abort, that no read or write is open when a
   status record is issued, and that irq_o rose as often as the model predicts;
@@ -365,6 +368,14 @@ alone, so the case fails on any other problem.
        to 27 of a one-tile job, in either pass), ``stop_tile_abort``,
        ``stop_tile_abort_combine_first`` (an ABORT a few cycles after the first
        write beat of row 20 or 21, under the tile watch)
+   * - Tile count when the last rows of a tile cross W after a write error
+       response
+     - ``tiles_write_error_response_*`` (SLVERR or DECERR on row 25, 26 or 27
+       or on the bitmap line of vertices 24 to 29 of a one-tile job, and on a
+       row of each pass of a combine-first job, every write response one cycle
+       after its W beat, with the later rows answered with OKAY after the error
+       response under the tile watch; controls without an error and with the
+       error on row 20)
    * - Jobs back to back, tiny jobs and idle gaps
      - ``ctrl_ring_back_to_back``, ``ctrl_tiny_jobs``, ``ctrl_idle_gaps``
    * - Interrupt mask and clear

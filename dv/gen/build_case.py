@@ -606,12 +606,61 @@ class CaseBuilder:
                 s.add("inject_%s" % fault.kind, "%010x" % fault.low, "%010x" % fault.high,
                       fault.resp)
                 state["faults"].append(fault)
+            if "tile_watch" in job["spec"]:
+                self.watch_tile(name, addr, state)
             state["pending"].append((name, slot, addr))
             state["batch"]["jobs"].append(name)
             state["batch"]["timeout"] += job["estimate"]
         ring.tail = (planned[-1][1] + 1) % ring.size
         s.comment("submit %s" % " ".join(p[0] for p in planned))
         s.apb_write(REG["RING_TAIL"], ring.tail)
+
+    def add_tile_watch(self, desc_addr, passes, cfg, tile, demand):
+        """Have the testbench watch every row and bitmap beat of a tile, the last of its
+        pass, and tell from them the tile count that the status record and TILES must give.
+        Returns the beat addresses by vertex."""
+        if tile != cfg.tiles - 1:
+            raise CaseError("tile %d is not the last tile of its pass" % tile)
+        before = sum(c.tiles for c in passes if c.index < cfg.index) + tile
+        s = self.script
+        s.add("tile_watch", "%010x" % (desc_addr + 0xE4), before + 1, before, demand)
+        low, high = cfg.tile_range(tile)
+        beats = {}
+        for v in range(low, high):
+            rows = [cfg.out_addr + v * cfg.out_stride + position
+                    for position in range(0, cfg.out_features, gm.BEAT)]
+            beats[v] = rows
+            if cfg.out_bitmap_addr is not None:
+                rows.append(gm.floor_beat(cfg.out_bitmap_addr + 8 * v))
+        for beat in sorted({b for rows in beats.values() for b in rows}):
+            s.add("tile_beat", "%010x" % beat)
+        return beats
+
+    def watch_tile(self, name, desc_addr, state):
+        """Tile watch of a job that runs first in its batch: the tile of a row in a pass,
+        what the stop must leave of it on W ("stop_inside", "all_on_w" or "none"), and
+        the rows that must be answered with OKAY after the job's first error response."""
+        if state["batch"]["jobs"]:
+            raise CaseError("a watched job must be first in its batch")
+        spec = self.jobs[name]["spec"]
+        watch = spec["tile_watch"]
+        faults = spec.get("faults", [])
+        pass_index = watch.get("pass", faults[0].get("pass", 0) if faults else 0)
+        row = watch.get("row", faults[0].get("vertex") if faults else None)
+        if row is None:
+            raise CaseError("the tile watch of job %s names no row" % name)
+        passes = gm.build_passes(self.model.fetch(desc_addr))
+        cfg = passes[pass_index]
+        demands = {"none": 0, "stop_inside": 1, "all_on_w": 2}
+        self.script.comment("watch the tile of row %d of pass %d" % (row, pass_index))
+        beats = self.add_tile_watch(desc_addr, passes, cfg, cfg.tile_of(row),
+                                    demands[watch.get("demand", "none")])
+        for vertex in watch.get("late", []):
+            if vertex not in beats:
+                raise CaseError("row %d is not in the watched tile" % vertex)
+            for beat in beats[vertex][:gm.blocks_of(cfg.out_features)]:
+                self.script.add("tile_late", "%010x" % beat)
+        state["batch"]["tile_watch"] = True
 
     def count_weight_range(self, label, planned):
         """Have the testbench count the weight matrix beats of a batch that a target
@@ -1033,22 +1082,10 @@ class CaseBuilder:
             vertex = step["row"]
             address = self.row_beat(cfg, "out_row", vertex)
             tile = cfg.tile_of(vertex)
-            if tile != cfg.tiles - 1:
-                raise CaseError("row %d is not in the last tile of its pass" % vertex)
-            before = sum(c.tiles for c in passes if c.index < cfg.index) + tile
             s.comment("watch the beats of tile %d of the %s pass" % (tile, step.get("pass",
                                                                                  "main")))
-            s.add("tile_watch", "%010x" % (desc_addr + 0xE4), before + 1, before,
-                  int(step.get("stop_inside", True)))
-            low, high = cfg.tile_range(tile)
-            beats = set()
-            for v in range(low, high):
-                for position in range(0, cfg.out_features, gm.BEAT):
-                    beats.add(cfg.out_addr + v * cfg.out_stride + position)
-                if cfg.out_bitmap_addr is not None:
-                    beats.add(gm.floor_beat(cfg.out_bitmap_addr + 8 * v))
-            for beat in sorted(beats):
-                s.add("tile_beat", "%010x" % beat)
+            self.add_tile_watch(desc_addr, passes, cfg, tile,
+                                int(step.get("stop_inside", True)))
             state["batch"]["tile_watch"] = True
         s.comment("ABORT access phase %d cycles after the %s%s" % (
             offset, event.replace("_", " "), " of row %d" % step["row"] if "row" in step else ""))
