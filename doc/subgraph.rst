@@ -835,9 +835,9 @@ cycle, and so lasts 1,024 cycles. A sweep starts:
 
 * in the first cycle after reset, because the RAMs are not reset and may hold
   any contents, including a valid-looking epoch;
-* in the cycle after the write response of the status record of the batch
-  that took epoch 15, with or without an error, and the next batch takes
-  epoch 1.
+* in the fifth cycle after the one in which the write response of the
+  status record of the batch that took epoch 15 is transferred, with or
+  without an error, and the next batch takes epoch 1.
 
 While a sweep runs, a batch can be fetched and can read its seed list and row
 pointers, but the table accepts no lookup until the sweep has ended. A stop,
