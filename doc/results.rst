@@ -96,24 +96,33 @@ without the buffers that layout adds to nets of high fan-out.
    :delim: |
 
    Top | Cells | Registers | Estimate slack (ps) | Worst slack, unrepaired (ps)
-   gna_cmd | 12,722 | 3,306 | +11 | -27
+   gna_cmd | 12,700 | 3,306 | +2 | -78
    gna_mem | 26,680 | 6,821 | +1 | -258
    gna_edge | 60,693 | 15,728 | +104 | -76
    gna_sched | 18,105 | 4,556 | +7 | +70
    gna_gather | 90,935 | 21,411 | +19 | -1,239
    gna_simd | 630,734 | 104,615 | +38 | -1,649
    gna_abc | 20,730 | 4,785 | +32 | not recorded
-   gna_comb | 682,270 | 139,193 | +7 | -54
+   gna_comb | 683,179 | 139,280 | +13 | -110
 
-These figures are of this release's design under the port budgets below. Every
+These figures are under the port budgets below. gna_cmd and gna_comb were
+synthesized again for this release's changes, and the other units' RTL is that
+of the figures of release 1.3. Every
 unit synthesized meets the 2,222 ps clock in the estimate. The layout units
 inside gna_simd and gna_comb also meet it when each is synthesized alone, as
 ``make pnr`` does. What still fails unrepaired is mostly the fan-out of nets
 that layout buffers: the window's address paths in gna_gather, the accumulator
 RAMs' address and enable nets and the requantization multiplies in gna_simd,
 and m_axi_wready_i into the write buffer's pointers in gna_mem (258 ps behind
-478 ps of slow nets). The whole top was not synthesized again in this release,
-so ``make gl`` was not run on its netlist either.
+478 ps of slow nets).
+
+Synthesized whole (``make synth SYNTH_TOPS=gna_top``), the top has 1,537,188
+cells and 299,926 registers and meets the clock in the estimate by 66 ps. Six
+of its groups fail unrepaired on logic alone, all in gna_simd_final, from the
+requantization lanes' rounding, quotient and bias registers into the ABC data
+and skid registers, by up to 88.3 ps. The same paths fail unrepaired when the
+unit is synthesized alone, by up to 150 ps, and its layout under the earlier
+budgets met them.
 
 Every unit but the memory interface takes the pass start, stop and pass
 configuration through registered copies near its loads, two cycles after the
@@ -186,7 +195,7 @@ settings.
    :delim: |
 
    Layout | Attempt | Setup WC | Setup BC | Hold BC | Hold WC | Insertion | Latency | DRC | Unrouted | Result
-   gna_cmd | 1 | 168.7 | 395.1 | 8.2 | 29.2 | 70.0 | 63 | 0 | 0 | pass
+   gna_cmd | 1 | 170.9 | 388.5 | 6.3 | 29.6 | 75.6 | 63 | 0 | 0 | pass
    gna_mem | 1 | 177.1 | 342.2 | 6.2 | 37.5 | 104.6 | 96 | 0 | 0 | pass
    gna_abc | 1 | 43.6 | 324.9 | 9.4 | 41.0 | 230.7 | 196 | 0 | 0 | pass
    gna_sched | 1 | 492.2 | 762.5 | 20.1 | 46.4 | 88.9 | 71 | 0 | 0 | pass
@@ -202,7 +211,7 @@ settings.
    gna_comb_hold | 1 | 324.8 | 435.8 | 9.8 | 39.0 | 42.6 | 36 | 0 | 0 | pass
    gna_comb_deskew | 1 | 430.8 | 471.4 | 9.2 | 29.0 | 80.6 | 75 | 0 | 0 | pass
    gna_comb_param | 1 | 218.8 | 396.3 | 0.4 | 44.6 | 100.5 | 83 | 0 | 0 | pass
-   gna_comb_out | 2 | 200.4 | 617.5 | 2.7 | 38.8 | 108.7 | 100 | 0 | 0 | pass
+   gna_comb_out | 1 | 176.3 | 659.4 | 9.1 | 30.6 | 108.0 | 100 | 0 | 0 | pass
    gna_comb_wbuf | 1 | 39.4 | 229.6 | 9.9 | 75.4 | 157.3 | 122 | 0 | 0 | timing and routing met, release check not finished
    gna_comb_lane | 1 | 325.1 | 437.7 | 8.1 | 26.1 | 47.4 | 46 | 0 | 0 | pass
    gna_comb_bypass | 1 | 420.7 | 766.4 | 9.5 | 21.8 | 47.5 | 44 | 0 | 0 | pass
@@ -210,7 +219,7 @@ settings.
    gna_comb_loader | 2 | 52.8 | 225.8 | 9.5 | 21.3 | 40.95 | 41 | 0 | 0 | miss, latency 0.05 ps above the insertion delay
    gna_comb_fetch | 1 | 194.5 | 242.0 | 9.6 | 17.2 | 33.4 | 31 | 0 | 0 | pass
    gna_comb_pe | 1 | 92.1 | 578.1 | 9.2 | 29.4 | 32.9 | 32 | 0 | 0 | pass
-   gna_subgraph_cmd | 1 | 273.4 | 426.1 | 8.5 | 18.4 | 70.9 | 62 | 0 | 0 | pass
+   gna_subgraph_cmd | 1 | 232.8 | 369.0 | 7.8 | 28.3 | 77.6 | 62 | 0 | 0 | pass
    gna_subgraph_walk | 1 | 236.1 | 508.7 | 9.1 | 25.2 | 90.0 | 71 | 0 | 0 | pass
    gna_subgraph_fetch | 2 | 92.0 | 434.4 | 9.3 | 90.3 | 139.2 | 123 | 0 | 0 | pass
    gna_subgraph_table | 2 | 18.8 | 222.7 | 4.8 | 74.2 | 253.3 | 184 | 0 | 0 | pass
@@ -228,9 +237,10 @@ layout measures: gna_simd_requant after two attempts (at 45 and 43 ps) and
 gna_comb_loader after two (at 43 and 41 ps), each tree shrinking with its
 figure. In ``syn/pnr/config.mk`` the loader's figure now stands at 40 ps,
 below its last measured delay, and the requantization's stays at 43 ps, and
-neither is laid out at them. The second attempts of the other units
-were these: gna_comb_out with M5 blocked over the strips of its regfile pins
-(the first left 3 violations at one pin), and the subgraph table, write unit
+neither is laid out at them. gna_comb_out is laid out with M5 blocked over
+the strips of its regfile pins, which an earlier layout of the unit needed (3
+violations at one pin without), and passes at the first attempt on the
+current RTL. The second attempts of the other units were these: the subgraph table, write unit
 and fetch with a hold margin of 25 ps (the first two missed hold at BC by 1.5
 and 3.1 ps) and 40 ps (the fetch missed by 3.6 ps at 25 ps). gna_gather,
 gna_simd_core and gna_simd_final, of 126,000 to 400,000 cells in layout, were
@@ -312,7 +322,9 @@ equivalent, with these exceptions: gna_comb_skew and gna_comb_wbuf were not
 proven, the routed netlist of gna_comb_array was not proven (its synthesized netlist is, in 1,856 s), gna_simd_final's synthesized
 netlist is proven (2,218 s) but it has no new layout, and gna_gather and
 gna_simd_core have neither a new layout nor a new proof. The longest other
-proofs took 209 and 215 s (the subgraph fetch).
+proofs took 209 and 215 s (the subgraph fetch). The units changed in this
+release are proven in 14 and 12 s (gna_cmd, synthesized and routed), 16 and
+18 s (gna_comb_out) and 16 and 8 s (gna_subgraph_cmd).
 
 ``make eqcheck-glue`` proves the top modules of gna_simd, gna_comb and gna_top
 equal to their RTL with their modules as black boxes compared at their pins,
@@ -322,15 +334,15 @@ the wiring between modules are proven. Each module is proven on its own by
 All three proofs are equivalent, in about two seconds each, and a clock-gate
 enable swapped or a control copy inverted in a copy of each glue netlist was
 found not equivalent. On the design of this release the three proofs are
-equivalent in 15, 11 and 7 s. The whole gna_simd in one proof, which ran
+equivalent in about 1 s each. The whole gna_simd in one proof, which ran
 out of time before, was not run again.
 
 ``make gl`` runs ``dims_16`` on the synthesized netlist of the whole top
 (``make synth SYNTH_TOPS=gna_top``) from X, with the platform's cell models
 and behavioural models of the macros, and checks that every control output is
-known in every cycle after reset. It passed on the netlist of release 1.2
-(2,725 cycles, 331 s). The whole top was not synthesized again in this
-release, so it was not run on this release's design.
+known in every cycle after reset. On the netlist of this release it passes,
+with 2,746 cycles checked after reset and none with an unknown output, in
+370 s.
 
 Subgraph engine
 ---------------
@@ -369,7 +381,7 @@ SYNTH_TOPS=<unit>``), and the whole top with its units kept apart.
    :delim: |
 
    Unit | Estimate slack (ps)
-   gna_subgraph_cmd | +13
+   gna_subgraph_cmd | +7
    gna_subgraph_walk | +25
    gna_subgraph_fetch | +3
    gna_subgraph_table | +164
@@ -378,7 +390,11 @@ SYNTH_TOPS=<unit>``), and the whole top with its units kept apart.
 These estimates are under the port budgets of this release, from the
 synthesis of each unit for its layout. The walk keeps one group that fails
 unrepaired, from its read port's ready into its request queue (9.8 ps behind
-503 ps of slow nets). The whole gna_subgraph_top was not synthesized again.
+503 ps of slow nets). Synthesized whole (``make synth
+SYNTH_TOPS=gna_subgraph_top``), the engine has 155,457 cells and 39,745
+registers and meets the clock in the estimate by 2 ps. Its one group that fails
+unrepaired runs in the fetch from its side buffer's read pointer into its vertex
+register (53.6 ps behind 207.1 ps of slow nets).
 The five units' layouts are in the layout table above. ``make eqcheck`` proves
 the synthesized and routed netlists of all five equal to the RTL, the longest
 in 215 s (the routed gna_subgraph_fetch of its first layout) and 73 s for the

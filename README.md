@@ -9,13 +9,13 @@ drives it through APB4 registers and a descriptor ring in memory, and all memory
 traffic goes through one 512-bit AXI4 manager with 40-bit addresses. The block
 runs on one clock, 450 MHz in ASAP7.
 
-This is release 1.3 of the block. Every feature of the specification is in and
+This is release 1.4 of the block. Every feature of the specification is in and
 tested, and no data corruption or hang is known. A tile now counts as written
-only once all its beats have crossed the W channel, an error response that
-reaches the ports before an ABORT is reported as the job's first error, and the
-gather client may use all 64 read IDs from reset. The units' port budgets now
-add up to one period (see [Synthesis and layout](#synthesis-and-layout)), and
-not every unit has been laid out again under them (see the known issues). The
+only once every row and bitmap burst of it has been answered with OKAY, and a
+register read right after a CLEAR_COUNTERS write returns zero in both blocks.
+The units' port budgets add up to one period (see
+[Synthesis and layout](#synthesis-and-layout)), and not every unit has been
+laid out again under them (see the known issues). The
 measured figures, layouts and proofs are summarized below and given in full in
 [doc/results.rst](doc/results.rst).
 
@@ -124,8 +124,8 @@ manager and one clock at 450 MHz. Its specification is
 | Mini-batch layers against the full graph | bit-exact | equal in all 7 system cases (1 to 3 hops, sum, mean and max, both job orders, fanouts 25 and 10) | `make test-all`, `sys_*` |
 
 Each unit synthesizes alone at 450 MHz in the estimate under the port budgets
-of this release (walk +25, fetch +3, command unit +13, table +164, write unit
-+21 ps). The five units are laid out at both corners with no violation and
+(walk +25, fetch +3, command unit +7, table +164, write unit +21 ps), and the
+whole engine by 2 ps. The five units are laid out at both corners with no violation and
 proven equal to the RTL (`make pnr` and `make eqcheck` with `PNR_UNITS` and
 `EQ_UNITS` set to the subgraph units), the table, the write unit and the fetch
 at a second attempt with a larger hold margin. `make coverage-subgraph`
@@ -214,8 +214,8 @@ finish, and gna_gather, gna_simd_core and gna_simd_final were not laid out
 again (see the known issues). `make eqcheck` proves the synthesized and routed
 netlists of these layouts equal to the RTL, but gna_comb_skew, gna_comb_wbuf
 and the routed gna_comb_array. The glue of the large units and of the top is proven as
-synthesized (`make eqcheck-glue`) and is not laid out. The whole top was not
-synthesized again, so `make gl` was not run on this release's design.
+synthesized (`make eqcheck-glue`) and is not laid out. The whole top meets the
+clock in the synthesis estimate by 66 ps, and `make gl` passes on its netlist.
 
 ## Known issues
 
@@ -239,23 +239,15 @@ synthesized again, so `make gl` was not run on this release's design.
   synthesized netlist is), nor are gna_comb_skew and gna_comb_wbuf.
 - The AND and OR gates of gna_simd's glue on the drain valid and acknowledge
   sit outside every layout unit, so no port budget covers them.
-- A tile whose last burst gets a write error response after every beat of it
-  has crossed the W channel counts as written, by the W-channel rule of the
-  interface specification, although the memory reported the write as failed.
-  The reference model counts no such tile, so `stop_tile_write_error`,
-  `stop_tile_write_error_bitmap`, `stop_tile_write_error_combine_first` and
-  `ctrl_error_edges` fail on the status word 0xE4 and TILES alone and are
-  listed in `dv/tests/known_issues.txt`. Whether a beat with an error response
-  counts as written needs a decision in the specification.
 - The subgraph engine's status record counts the edges and local IDs reached
   when a batch stops, including entries never written, as the specification
   allows for a failed batch.
-- The whole top was last synthesized in release 1.2, where it met the estimate
-  but had one group that missed on logic alone, the finalization's scale
-  register into a lane's requantization product (12.2 ps). Such groups change from run to run with small changes
-  elsewhere (release 1.1 had four, of up to 60.7 ps). No unit synthesized alone
-  has one. The mean multiply of gna_simd, with a copy of the reciprocal in each
-  lane, still misses unrepaired within the delay of its nets over the slew
+- The whole top meets the synthesis estimate, but six of its groups miss
+  unrepaired on logic alone, all in gna_simd_final, from the requantization
+  lanes' rounding, quotient and bias registers into the ABC data and skid
+  registers, by up to 88.3 ps. Such groups change from run to run with small
+  changes elsewhere (release 1.2 had one of 12.2 ps). The mean multiply of
+  gna_simd, with a copy of the reciprocal in each lane, still misses unrepaired within the delay of its nets over the slew
   limit. Synthesized alone, gna_simd_final meets the estimate by 1 ps, and its
   unrepaired timing misses by up to 150 ps from the feature input to the ABC
   data and the skid register and by up to 217 ps in the reciprocal multiply.
