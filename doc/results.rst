@@ -295,7 +295,9 @@ wiring, is not laid out, and neither is the units' floorplan at the top. The
 table counts the signals that the synthesized top (``make synth
 SYNTH_TOPS=gna_top``) connects from one unit to another, so constant and
 unused bits are left out. The counts were taken on the synthesized top of
-release 1.0 and were not taken again. No unit's ports have changed since.
+release 1.0 and were not taken again. The write port between gna_mem and
+gna_comb has carried more signals since, its beat marks and reports and the
+write responses that the tile count now reads.
 
 .. csv-table::
    :header-rows: 1
