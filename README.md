@@ -239,6 +239,11 @@ clock in the synthesis estimate by 66 ps, and `make gl` passes on its netlist.
   synthesized netlist is), nor are gna_comb_skew and gna_comb_wbuf.
 - The AND and OR gates of gna_simd's glue on the drain valid and acknowledge
   sit outside every layout unit, so no port budget covers them.
+- Both command units set STATUS.ERROR and the error registers as soon as they
+  take the first error, three cycles after an ABORT write and at once for a
+  memory error, while the job still drains with STATUS.BUSY set. The interface
+  specification sets them once every outstanding read and write has completed.
+  This was found by reading the RTL, and no case checks that cycle.
 - The subgraph engine's status record counts the edges and local IDs reached
   when a batch stops, including entries never written, as the specification
   allows for a failed batch.
