@@ -125,12 +125,11 @@ manager and one clock at 450 MHz. Its specification is
 
 Each unit synthesizes alone at 450 MHz in the estimate under the port budgets
 (walk +25, fetch +3, command unit +7, table +164, write unit +21 ps), and the
-whole engine by 2 ps. The five units are laid out at both corners with no violation and
-proven equal to the RTL (`make pnr` and `make eqcheck` with `PNR_UNITS` and
+whole engine by 2 ps. The five units are laid out at both corners with no
+violation and proven equal to the RTL (`make pnr` and `make eqcheck` with `PNR_UNITS` and
 `EQ_UNITS` set to the subgraph units), the table, the write unit and the fetch
 at a second attempt with a larger hold margin. `make coverage-subgraph`
-measured 99.0% of the block's lines and 98.9% of its branches over its cases
-in release 1.2.
+measures 99.0% of the block's lines and 98.6% of its branches over its cases.
 
 ## Repository
 
