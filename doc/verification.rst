@@ -143,9 +143,10 @@ the MAC counter together with the array's enable therefore fails.
 
 The model counts a tile in the status record and in TILES once every output row
 and bitmap beat of it has been transferred on the W channel and its burst
-answered with OKAY, so it never counts a tile with a failing write. After a write error in the last tile of a pass it
-therefore predicts the tiles before the failing one, and TILES is checked after
-every batch whose tile counts the model knows, stopped or not.
+answered with OKAY, so it never counts a tile with a failing write. After a
+write error in the last tile of a pass it therefore predicts the tiles before
+the failing one, and TILES is checked after every batch whose tile counts the
+model knows, stopped or not.
 
 Unit testbenches
 ----------------
