@@ -348,71 +348,60 @@ module gna_subgraph_cmd_tb;
     table_sweep <= 1'b0;
   end
 
-  // APB accesses, each in two cycles
-  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data,
-                           output logic error);
+  // APB phases: a setup phase at the next falling edge, and an access phase
+  task automatic apb_setup(input logic write, input logic [11:0] addr, input logic [31:0] data);
     @(negedge clk);
     psel = 1'b1;
     penable = 1'b0;
-    pwrite = 1'b1;
+    pwrite = write;
     paddr = addr;
-    pwdata = data;
-    @(negedge clk);
-    penable = 1'b1;
-    #0.5;
-    if (!pready) fail($sformatf("pready low in the access to 0x%03h", addr));
-    error = pslverr;
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
+    if (write) pwdata = data;
   endtask
 
-  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data, output logic error);
-    @(negedge clk);
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = addr;
+  task automatic apb_access(input logic [11:0] addr, output logic [31:0] data, output logic error);
     @(negedge clk);
     penable = 1'b1;
     #0.5;
     if (!pready) fail($sformatf("pready low in the access to 0x%03h", addr));
     data  = prdata;
     error = pslverr;
+  endtask
+
+  task automatic apb_idle();
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
+  // APB accesses, each in two cycles
+  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data,
+                           output logic error);
+    logic [31:0] unused_data;
+    apb_setup(1'b1, addr, data);
+    apb_access(addr, unused_data, error);
+    apb_idle();
+  endtask
+
+  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data, output logic error);
+    apb_setup(1'b0, addr, '0);
+    apb_access(addr, data, error);
+    apb_idle();
   endtask
 
   // Write, then read with the read's setup phase in the cycle after the
   // write's access phase
   task automatic write_then_read(input logic [11:0] write_addr, input logic [31:0] write_data,
                                  input logic [11:0] read_addr, output logic [31:0] data);
-    @(negedge clk);
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b1;
-    paddr = write_addr;
-    pwdata = write_data;
-    @(negedge clk);
-    penable = 1'b1;
-    #0.5;
-    if (!pready) fail($sformatf("pready low in the access to 0x%03h", write_addr));
-    if (pslverr) fail($sformatf("pslverr on a write to 0x%03h", write_addr));
-    @(negedge clk);
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = read_addr;
-    @(negedge clk);
-    penable = 1'b1;
-    #0.5;
-    if (!pready) fail($sformatf("pready low in the access to 0x%03h", read_addr));
-    if (pslverr) fail($sformatf("pslverr on a read of 0x%03h", read_addr));
-    data = prdata;
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
+    logic [31:0] unused_data;
+    logic error;
+    apb_setup(1'b1, write_addr, write_data);
+    apb_access(write_addr, unused_data, error);
+    if (error) fail($sformatf("pslverr on a write to 0x%03h", write_addr));
+    apb_setup(1'b0, read_addr, '0);
+    apb_access(read_addr, data, error);
+    if (error) fail($sformatf("pslverr on a read of 0x%03h", read_addr));
+    apb_idle();
   endtask
 
   task automatic expect_after_write(input logic [11:0] write_addr, input logic [31:0] write_data,
