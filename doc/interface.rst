@@ -806,8 +806,9 @@ aggregated row (D_IN blocks for the main and transform passes, D_OUT blocks for
 the aggregate pass), a tile holds T = max(32, 32 floor(2048 / (32 B)))
 vertices, and the last tile of an interval holds the remainder. The tiles of an
 interval are written to memory in order, and the TILES counter and the status
-record count a tile once every output row and bitmap beat of it has been
-transferred on the W channel and its burst answered with OKAY.
+record count a tile once every output row and bitmap beat of it and of every
+earlier tile of its pass has been transferred on the W channel and its burst
+answered with OKAY.
 
 Errors, abort and drain
 -----------------------
