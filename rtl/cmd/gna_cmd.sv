@@ -60,6 +60,7 @@ module gna_cmd
   logic ring_pending;
   addr_t ring_fetch_addr;
   logic err_valid;
+  logic err_shown;
   logic [3:0] err_code;
   logic [2:0] err_client;
   logic [1:0] err_hop;
@@ -540,13 +541,15 @@ module gna_cmd
       .index_i        (head),
       .abort_i        (abort_now),
       .abort_addr_i   (desc_addr_q),
+      .busy_i         (busy),
       .abort_pending_o(abort_pending),
       .valid_o        (err_valid),
       .code_o         (err_code),
       .client_o       (err_client),
       .hop_o          (err_hop),
       .addr_o         (err_addr),
-      .index_o        (err_index)
+      .index_o        (err_index),
+      .shown_o        (err_shown)
   );
 
   // Interrupt
@@ -625,7 +628,7 @@ module gna_cmd
     unique case (paddr_i)
       RegId: read_data = BlockId;
       RegCtrl: read_data = {31'd0, enable};
-      RegStatus: read_data = {26'd0, pass_field, 1'b0, ring_empty, err_valid, busy};
+      RegStatus: read_data = {26'd0, pass_field, 1'b0, ring_empty, err_shown, busy};
       // Read IRQ_STATUS as it stands in the access cycle, since the read
       // data is taken one cycle earlier
       RegIrqStatus: read_data = {30'd0, irq_status_next};
@@ -635,10 +638,10 @@ module gna_cmd
       RegRingSize: read_data = {16'd0, ring_size};
       RegRingHead: read_data = {16'd0, head};
       RegRingTail: read_data = {16'd0, tail};
-      RegErrCode: read_data = {21'd0, err_client, 4'd0, err_code};
-      RegErrAddrLo: read_data = err_addr[31:0];
-      RegErrAddrHi: read_data = {24'd0, err_addr[AddrWidth-1:32]};
-      RegErrIndex: read_data = {16'd0, err_index};
+      RegErrCode: if (err_shown) read_data = {21'd0, err_client, 4'd0, err_code};
+      RegErrAddrLo: if (err_shown) read_data = err_addr[31:0];
+      RegErrAddrHi: if (err_shown) read_data = {24'd0, err_addr[AddrWidth-1:32]};
+      RegErrIndex: if (err_shown) read_data = {16'd0, err_index};
       RegArbShare: read_data = share_q;
       RegRdQuota: read_data = quota_q;
       default: begin

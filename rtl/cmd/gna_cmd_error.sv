@@ -20,13 +20,19 @@ module gna_cmd_error
     // An ABORT acts this cycle
     input  logic         abort_i,
     input  addr_t        abort_addr_i,
+    // The job or batch holds the ring
+    input  logic         busy_i,
     output logic         abort_pending_o,
+    // The kept error, for the status record
     output logic         valid_o,
     output logic  [ 3:0] code_o,
     output logic  [ 2:0] client_o,
     output logic  [ 1:0] hop_o,
     output addr_t        addr_o,
-    output logic  [15:0] index_o
+    output logic  [15:0] index_o,
+    // STATUS.ERROR and the error registers: set once the job or batch that
+    // took the error has ended
+    output logic         shown_o
 );
 
   logic         valid_q;
@@ -81,6 +87,12 @@ module gna_cmd_error
       index_q  <= index_i;
     end
   end
+
+  // The error is taken in its cycle, but the host sees it only after the drain
+  // list has run: every read and write complete, the status record written and
+  // the ring halted. A halted ring holds the error until it is cleared, and
+  // no job or batch starts meanwhile.
+  assign shown_o = valid_q && !busy_i;
 
   assign abort_pending_o = abort_pending && !valid_q;
   assign valid_o  = valid_q;

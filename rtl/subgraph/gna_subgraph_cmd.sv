@@ -75,6 +75,7 @@ module gna_subgraph_cmd
   logic ring_pending;
   addr_t ring_fetch_addr;
   logic err_valid;
+  logic err_shown;
   logic [3:0] err_code;
   logic [2:0] err_client;
   hop_t err_hop;
@@ -483,7 +484,8 @@ module gna_subgraph_cmd
       .client_o         (err_client),
       .hop_o            (err_hop),
       .addr_o           (err_addr),
-      .index_o          (err_index)
+      .index_o          (err_index),
+      .shown_o          (err_shown)
   );
 
   // Interrupt
@@ -589,7 +591,7 @@ module gna_subgraph_cmd
       SgRegCtrl: read_data = {31'd0, enable};
       SgRegStatus:
       read_data = {
-        20'd0, table_epoch_i, 2'd0, status_hop, table_sweep_i, ring_empty, err_valid, busy
+        20'd0, table_epoch_i, 2'd0, status_hop, table_sweep_i, ring_empty, err_shown, busy
       };
       // Read IRQ_STATUS as it stands in the access cycle, since the read
       // data is taken one cycle earlier
@@ -600,10 +602,10 @@ module gna_subgraph_cmd
       SgRegRingSize: read_data = {16'd0, ring_size};
       SgRegRingHead: read_data = {16'd0, head};
       SgRegRingTail: read_data = {16'd0, tail};
-      SgRegErrCode: read_data = {18'd0, err_hop, 1'b0, err_client, 4'd0, err_code};
-      SgRegErrAddrLo: read_data = err_addr[31:0];
-      SgRegErrAddrHi: read_data = {24'd0, err_addr[AddrWidth-1:32]};
-      SgRegErrIndex: read_data = {16'd0, err_index};
+      SgRegErrCode: if (err_shown) read_data = {18'd0, err_hop, 1'b0, err_client, 4'd0, err_code};
+      SgRegErrAddrLo: if (err_shown) read_data = err_addr[31:0];
+      SgRegErrAddrHi: if (err_shown) read_data = {24'd0, err_addr[AddrWidth-1:32]};
+      SgRegErrIndex: if (err_shown) read_data = {16'd0, err_index};
       SgRegArbShare: read_data = {8'd0, share_q};
       SgRegRdQuota: read_data = {17'd0, quota_fetch_q, 1'b0, quota_walk_q};
       default: begin

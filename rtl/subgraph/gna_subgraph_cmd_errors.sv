@@ -38,7 +38,8 @@ module gna_subgraph_cmd_errors
     output logic      [ 2:0] client_o,
     output hop_t             hop_o,
     output addr_t            addr_o,
-    output logic      [15:0] index_o
+    output logic      [15:0] index_o,
+    output logic             shown_o
 );
 
   logic err_seen;
@@ -131,13 +132,15 @@ module gna_subgraph_cmd_errors
       .index_i        (index_i),
       .abort_i        (abort_i),
       .abort_addr_i   (desc_addr_i),
+      .busy_i         (busy_i),
       .abort_pending_o(abort_pending_o),
       .valid_o        (valid_o),
       .code_o         (code_o),
       .client_o       (client_o),
       .hop_o          (hop_o),
       .addr_o         (addr_o),
-      .index_o        (index_o)
+      .index_o        (index_o),
+      .shown_o        (shown_o)
   );
 
 endmodule
