@@ -44,6 +44,8 @@ module gna_subgraph_cmd_checker
     input logic             abort,
     input logic             mem_err_valid,
     input logic             err_valid,
+    input logic             err_shown,
+    input logic             mem_idle,
     input logic      [ 3:0] err_code,
     // Every counter reads zero
     input logic             clear_counters,
@@ -163,6 +165,10 @@ module gna_subgraph_cmd_checker
       abort |-> !status_req_valid [* MemErrLatency + 2])
   else $error("gna_subgraph_cmd: status record requested before the abort reached the errors");
 
+  error_shown_after_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) err_shown |-> mem_idle && !busy)
+  else $error("gna_subgraph_cmd: error shown while the batch holds the ring or the memory");
+
   // Ring and interrupt
   head_steps_at_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !head_advance |=> $stable(head))
@@ -215,6 +221,8 @@ bind gna_subgraph_cmd gna_subgraph_cmd_checker u_checker (
     .abort            (abortable && abort_req),
     .mem_err_valid    (mem_ctrl.err_valid),
     .err_valid        (err_valid),
+    .err_shown        (err_shown),
+    .mem_idle         (mem_ctrl.rd_idle && mem_ctrl.wr_idle),
     .err_code         (err_code),
     .clear_counters   (clear_counters),
     .counters_zero    (counters == '0)

@@ -15,6 +15,8 @@ module gna_top_checker
     input logic              mem_rd_error,
     input logic              port_error,
     input logic              err_valid,
+    input logic              err_shown,
+    input logic              mem_idle,
     input logic [       3:0] err_code,
     input logic              abort_pending,
     input logic [Copies-1:0] copy_start,
@@ -45,6 +47,12 @@ module gna_top_checker
       port_error && !err_valid && !abort_pending
       |-> ##(MemErrLatency + 1) err_valid && (err_code != 4'(ERR_ABORT)))
   else $error("gna_top: an error response reported after a later abort");
+
+  // STATUS.ERROR and the error registers show an error only once the job's
+  // reads and writes have all completed
+  error_shown_after_drain :
+  assert property (@(posedge clk_i) disable iff (rst_n !== 1'b1) err_shown |-> mem_idle)
+  else $error("gna_top: error shown while a read or write of the job is outstanding");
 
   // The memory interface's own halt after an error response ends by itself, so
   // the command unit must raise the stop before it does. A failed status write
@@ -146,6 +154,8 @@ bind gna_top gna_top_checker #(
     .mem_rd_error(u_mem.rd_error_now),
     .port_error(u_mem.rd_error_now || u_mem.wr_error_now),
     .err_valid(u_cmd.err_valid),
+    .err_shown(u_cmd.err_shown),
+    .mem_idle(ctrl.mem_rd_idle && ctrl.mem_wr_idle),
     .err_code(u_cmd.err_code),
     .abort_pending(u_cmd.abort_pending),
     .copy_start({
