@@ -886,6 +886,120 @@ module gna_tb;
                trigger_cycle, access_cycle, offset);
   endtask
 
+  // Bursts open at the ports in the current cycle. A read burst is open from the cycle its
+  // address is accepted until the cycle before its last beat is transferred. A write burst is
+  // open from the cycle its address or its first beat is accepted, whichever comes first,
+  // until the cycle before its response is transferred.
+  localparam logic [ApbAddrWidth-1:0] StatusOffset = 12'h008;
+  localparam logic [ApbAddrWidth-1:0] ErrCodeOffset = 12'h028;
+  localparam logic [ApbAddrWidth-1:0] ErrIndexOffset = 12'h034;
+  localparam int unsigned StatusBusyBit = 0;
+  localparam int unsigned StatusErrorBit = 1;
+  longint read_starts;
+  longint read_ends;
+  longint write_addresses;
+  longint write_firsts;
+  longint write_ends;
+  logic write_inside;
+  logic read_start_now;
+  logic read_end_now;
+  logic write_address_now;
+  logic write_first_now;
+  logic write_end_now;
+  longint reads_open_now;
+  longint writes_open_now;
+  longint setup_reads_open;
+  longint setup_writes_open;
+  longint setup_cycle;
+
+  initial begin
+    read_starts = 0;
+    read_ends = 0;
+    write_addresses = 0;
+    write_firsts = 0;
+    write_ends = 0;
+    write_inside = 1'b0;
+    setup_reads_open = 0;
+    setup_writes_open = 0;
+    setup_cycle = 0;
+  end
+
+  assign read_start_now = arvalid === 1'b1 && arready === 1'b1;
+  assign read_end_now = rvalid === 1'b1 && rready === 1'b1 && rlast === 1'b1;
+  assign write_address_now = awvalid === 1'b1 && awready === 1'b1;
+  assign write_first_now = wvalid === 1'b1 && wready === 1'b1 && !write_inside;
+  assign write_end_now = bvalid === 1'b1 && bready === 1'b1;
+  assign reads_open_now = read_starts + longint'(read_start_now) - read_ends -
+      longint'(read_end_now);
+  assign writes_open_now = ((write_addresses + longint'(write_address_now) >
+                             write_firsts + longint'(write_first_now)) ?
+                            write_addresses + longint'(write_address_now) :
+                            write_firsts + longint'(write_first_now)) -
+      write_ends - longint'(write_end_now);
+
+  // Count the bursts, all abandoned in reset
+  always @(posedge clk) begin
+    if (rst_ni !== 1'b1) begin
+      read_starts <= 0;
+      read_ends <= 0;
+      write_addresses <= 0;
+      write_firsts <= 0;
+      write_ends <= 0;
+      write_inside <= 1'b0;
+    end else begin
+      read_starts <= read_starts + longint'(read_start_now);
+      read_ends <= read_ends + longint'(read_end_now);
+      write_addresses <= write_addresses + longint'(write_address_now);
+      write_firsts <= write_firsts + longint'(write_first_now);
+      write_ends <= write_ends + longint'(write_end_now);
+      if (wvalid === 1'b1 && wready === 1'b1) write_inside <= wlast !== 1'b1;
+    end
+  end
+
+  // Register name of an error check offset
+  function automatic string register_name(logic [ApbAddrWidth-1:0] offset);
+    case (offset)
+      StatusOffset: return "STATUS";
+      ErrCodeOffset: return "ERR_CODE";
+      12'h02C: return "ERR_ADDR_LO";
+      12'h030: return "ERR_ADDR_HI";
+      ErrIndexOffset: return "ERR_INDEX";
+      default: return "";
+    endcase
+  endfunction
+
+  // Whether a read of STATUS or an error register shows an error
+  function automatic bit error_shown(logic [ApbAddrWidth-1:0] offset,
+                                     logic [ApbDataWidth-1:0] data);
+    if (offset == StatusOffset) return data[StatusErrorBit] === 1'b1;
+    if (offset >= ErrCodeOffset && offset <= ErrIndexOffset) return data !== '0;
+    return 1'b0;
+  endfunction
+
+  // Fail every read of STATUS or an error register that shows an error while a burst is open
+  // in its setup or access cycle, and every STATUS read with BUSY and ERROR both set. The
+  // block shows an error only once the failed job has drained and its status record is
+  // answered, and a halted ring is not busy.
+  always @(posedge clk) begin
+    if (rst_ni === 1'b1 && psel === 1'b1 && penable !== 1'b1) begin
+      setup_reads_open <= reads_open_now;
+      setup_writes_open <= writes_open_now;
+      setup_cycle <= longint'(cycles);
+    end
+    if (rst_ni === 1'b1 && psel === 1'b1 && penable === 1'b1 && pready === 1'b1 &&
+        pwrite !== 1'b1 && error_shown(paddr, prdata)) begin
+      if (setup_reads_open != 0 || setup_writes_open != 0 || reads_open_now != 0 ||
+          writes_open_now != 0)
+        tb_error($sformatf({"%s reads 0x%08h at cycle %0d with %0d reads and %0d writes open, ",
+                            "and %0d reads and %0d writes in its setup phase at cycle %0d"},
+                           register_name(paddr), prdata, cycles, reads_open_now,
+                           writes_open_now, setup_reads_open, setup_writes_open, setup_cycle));
+      if (paddr == StatusOffset && prdata[StatusBusyBit] === 1'b1)
+        tb_error($sformatf("STATUS reads 0x%08h at cycle %0d with BUSY and ERROR both set",
+                           prdata, cycles));
+    end
+  end
+
   // Tile count in a status record and in TILES, from the write beats and responses seen at
   // the ports. A tile counts only once every one of its beats has been transferred on W and
   // answered with OKAY.
