@@ -539,6 +539,10 @@ class CaseBuilder:
                 self.step_abort_at(step, state)
             elif op == "slow_read":
                 self.step_slow_read(step)
+            elif op == "drain_watch":
+                self.step_drain_watch(step, state)
+            elif op == "clear_on_error":
+                self.step_clear_on_error(step, state)
             elif op == "ctrl":
                 if state["batch"] is not None and number(step["value"]) & CTRL_CLEAR_COUNTERS:
                     # The counters of the batch would no longer cover its jobs
@@ -1308,6 +1312,63 @@ class CaseBuilder:
         s.add("abort_at", event, "%010x" % address, offset, 10 * job["estimate"])
         if event == "write_beat":
             self.run_pending(state, abort=during)
+
+    def step_drain_watch(self, step, state):
+        """Read STATUS, ERR_CODE, RING_HEAD and IRQ_STATUS in turn, back to back, from the
+        cycle after the first error event of the failing job ("read_error" or "write_error")
+        until STATUS reads BUSY clear. While a read or write burst is open, STATUS must read
+        BUSY set and ERROR clear, ERR_CODE zero, RING_HEAD the job's own ring index and
+        IRQ_STATUS.ERROR clear, as the block shows the error only once the job has drained and
+        its status record is written. The testbench fails the step when no read falls in the
+        drain. A wait step then runs the usual checks."""
+        s = self.script
+        if state["batch"] is None or not state["pending"] or state["batch"]["outcomes"]:
+            raise CaseError("drain_watch needs the first job of a batch pending")
+        name, slot, _ = state["pending"][0]
+        job = self.jobs[name]
+        if not job["spec"].get("faults"):
+            raise CaseError("drain_watch needs a job with faults first in its batch")
+        if state["irq"] & 2:
+            raise CaseError("drain_watch needs IRQ_STATUS.ERROR clear before the job")
+        event = step.get("event", "read_error")
+        if event not in ("read_error", "write_error"):
+            raise CaseError("drain_watch cannot wait for %s" % event)
+        s.comment("registers in turn from the %s until the block is idle" %
+                  event.replace("_", " "))
+        s.add("drain_watch", event, "%04x" % slot, 10 * job["estimate"])
+
+    def step_clear_on_error(self, step, state):
+        """Poll STATUS back to back until it shows ERROR, write ENABLE and CLEAR_ERROR in the
+        very next transfer and read STATUS.ERROR clear in the transfer after it, then the
+        error registers. A shown error means that the failed job has ended, so the clear must
+        always take effect, and the ring resumes with the jobs still pending. They stay in the
+        open batch, whose wait step checks them against the model."""
+        s = self.script
+        batch = state["batch"]
+        if batch is None or not state["pending"]:
+            raise CaseError("clear_on_error needs submitted jobs")
+        if state["halted"]:
+            raise CaseError("clear_on_error needs a ring that is not yet halted")
+        outcomes = self.run_pending(state)
+        if not state["halted"]:
+            raise CaseError("clear_on_error: no job of batch %s fails" % batch["label"])
+        timeout = 10 * sum(self.jobs[o.name]["estimate"] for o in outcomes) + 20000
+        self.total_timeout += timeout
+        s.comment("clear the error in the transfer after STATUS first shows it")
+        s.add("clear_on_error", timeout)
+
+        # Drop the faults once the clear is written, as the failing job must meet them. The
+        # memory drives the first read beat of a resumed job an edge later at the earliest.
+        if state["faults"]:
+            s.add("clear_inject")
+            state["faults"] = []
+        s.apb_read(REG["STATUS"], 0, 2, back_to_back=True)
+        s.apb_read(REG["ERR_CODE"], 0)
+        s.apb_read(REG["ERR_ADDR_LO"], 0)
+        s.apb_read(REG["ERR_ADDR_HI"], 0)
+        s.apb_read(REG["ERR_INDEX"], 0)
+        state["halted"] = False
+        state["err"] = (0, 0, 0, 0)
 
     def step_slow_read(self, step):
         """Hold the next read burst that covers one beat of an array for a long latency."""

@@ -891,10 +891,15 @@ module gna_tb;
   // open from the cycle its address or its first beat is accepted, whichever comes first,
   // until the cycle before its response is transferred.
   localparam logic [ApbAddrWidth-1:0] StatusOffset = 12'h008;
+  localparam logic [ApbAddrWidth-1:0] IrqStatusOffset = 12'h00C;
+  localparam logic [ApbAddrWidth-1:0] RingHeadOffset = 12'h020;
   localparam logic [ApbAddrWidth-1:0] ErrCodeOffset = 12'h028;
   localparam logic [ApbAddrWidth-1:0] ErrIndexOffset = 12'h034;
   localparam int unsigned StatusBusyBit = 0;
   localparam int unsigned StatusErrorBit = 1;
+  localparam int unsigned IrqErrorBit = 1;
+  localparam logic [ApbDataWidth-1:0] CtrlEnableClearError = 32'h5;
+  localparam int unsigned DrainRegisters = 4;
   longint read_starts;
   longint read_ends;
   longint write_addresses;
@@ -956,10 +961,12 @@ module gna_tb;
     end
   end
 
-  // Register name of an error check offset
+  // Register name of a checked offset
   function automatic string register_name(logic [ApbAddrWidth-1:0] offset);
     case (offset)
       StatusOffset: return "STATUS";
+      IrqStatusOffset: return "IRQ_STATUS";
+      RingHeadOffset: return "RING_HEAD";
       ErrCodeOffset: return "ERR_CODE";
       12'h02C: return "ERR_ADDR_LO";
       12'h030: return "ERR_ADDR_HI";
@@ -999,6 +1006,112 @@ module gna_tb;
                            prdata, cycles));
     end
   end
+
+  // Read STATUS, ERR_CODE, RING_HEAD and IRQ_STATUS in turn, back to back, from the cycle
+  // after a job's first error event until STATUS reads BUSY clear. Every read with a burst open
+  // in its setup or access cycle must find STATUS.BUSY set, neither STATUS.ERROR nor
+  // IRQ_STATUS.ERROR, ERR_CODE zero and RING_HEAD still at the failed descriptor. The setup
+  // phase of each read follows the edge that the host wakes on, so the counts of that edge
+  // belong to the access cycle and those taken at the setup edge to the setup cycle.
+  task automatic drain_watch(input int unsigned kind, input logic [15:0] head,
+                             input longint unsigned timeout, output bit seen);
+    logic [ApbAddrWidth-1:0] order[DrainRegisters];
+    logic [ApbAddrWidth-1:0] offset;
+    logic [ApbDataWidth-1:0] data;
+    longint unsigned start;
+    longint unsigned first_read;
+    longint unsigned last_open;
+    longint unsigned first_shown;
+    int unsigned reads;
+    int unsigned open_reads;
+    bit open;
+    bit idle;
+    order = '{StatusOffset, ErrCodeOffset, RingHeadOffset, IrqStatusOffset};
+
+    // Wake at the edge that ends the error event's cycle
+    start = cycles;
+    trigger_kind = kind;
+    trigger_fired = 1'b0;
+    trigger_armed = 1'b1;
+    while (!trigger_fired && cycles - start < timeout) @(trigger_event or posedge clk);
+    trigger_armed = 1'b0;
+    access_armed = 1'b0;
+    seen = trigger_fired;
+    if (!seen) return;
+
+    // Take the reads until the block is idle
+    reads = 0;
+    open_reads = 0;
+    first_read = cycles + 2;
+    first_shown = 0;
+    last_open = 0;
+    idle = 1'b0;
+    start = cycles;
+    while (!idle && cycles - start < timeout) begin
+      offset = order[reads%DrainRegisters];
+      u_apb.read_at_edge(offset, data);
+      open = reads_open_now != 0 || writes_open_now != 0 || setup_reads_open != 0 ||
+          setup_writes_open != 0;
+      reads++;
+      $display("%s", $sformatf({"TB %s reads 0x%08h at cycle %0d, %0d reads and %0d writes ",
+                                "open, %0d and %0d in the setup phase"}, register_name(offset),
+                               data, cycles, reads_open_now, writes_open_now, setup_reads_open,
+                               setup_writes_open));
+      if (first_shown == 0 && error_shown(offset, data)) first_shown = cycles;
+      if (offset == StatusOffset) idle = data[StatusBusyBit] !== 1'b1;
+      if (!open) continue;
+      open_reads++;
+      last_open = cycles;
+      case (offset)
+        StatusOffset:
+        if (data[StatusBusyBit] !== 1'b1 || data[StatusErrorBit] !== 1'b0)
+          script_error($sformatf({"drain_watch: STATUS reads 0x%08h at cycle %0d with a burst ",
+                                  "open, expected BUSY set and ERROR clear"}, data, cycles));
+        ErrCodeOffset:
+        if (data !== '0)
+          script_error($sformatf("drain_watch: ERR_CODE reads 0x%08h at cycle %0d %s", data,
+                                 cycles, "with a burst open, expected 0"));
+        RingHeadOffset:
+        if (data[15:0] !== head)
+          script_error($sformatf({"drain_watch: RING_HEAD reads %0d at cycle %0d with a burst ",
+                                  "open, expected %0d"}, data[15:0], cycles, head));
+        default:
+        if (data[IrqErrorBit] !== 1'b0)
+          script_error($sformatf({"drain_watch: IRQ_STATUS reads 0x%08h at cycle %0d with a ",
+                                  "burst open, expected ERROR clear"}, data, cycles));
+      endcase
+    end
+    $display("%s", $sformatf({"TB error event at cycle %0d, %0d reads from cycle %0d to %0d, ",
+                              "%0d of them with a burst open, the last at cycle %0d"},
+                             trigger_cycle, reads, first_read, cycles, open_reads, last_open));
+    if (first_shown != 0) $display("TB error first shown at cycle %0d", first_shown);
+    else $display("TB error not shown before STATUS read BUSY clear");
+    if (!idle)
+      script_error($sformatf("drain_watch: STATUS still reads BUSY after %0d cycles", timeout));
+    if (open_reads == 0)
+      script_error("drain_watch: no read was taken while a burst was open");
+  endtask
+
+  // Poll STATUS back to back until it shows ERROR, then write ENABLE and CLEAR_ERROR in the
+  // very next transfer
+  task automatic clear_on_error(input longint unsigned timeout, output bit seen);
+    logic [ApbDataWidth-1:0] data;
+    longint unsigned start;
+    int unsigned polls;
+    start = cycles;
+    u_apb.read(StatusOffset, data);
+    polls = 1;
+    while (data[StatusErrorBit] !== 1'b1 && cycles - start < timeout) begin
+      u_apb.read_at_edge(StatusOffset, data);
+      polls++;
+    end
+    seen = data[StatusErrorBit] === 1'b1;
+    if (!seen) return;
+    $display("TB STATUS reads 0x%08h at cycle %0d after %0d reads, CLEAR_ERROR follows", data,
+             cycles, polls);
+    u_apb.write_at_edge(CtrlOffset, CtrlEnableClearError);
+    $display("TB CLEAR_ERROR access phase at cycle %0d", cycles);
+  endtask
 
   // Tile count in a status record and in TILES, from the write beats and responses seen at
   // the ports. A tile counts only once every one of its beats has been transferred on W and
@@ -1129,6 +1242,8 @@ module gna_tb;
       "slow_read": format = "hhd";
       "abort_after_error": format = "dd";
       "abort_at": format = "shdd";
+      "drain_watch": format = "shd";
+      "clear_on_error": format = "d";
       "tile_watch": format = "hddd";
       "tile_beat", "tile_late": format = "h";
       "tile_check": format = "";
@@ -1459,6 +1574,36 @@ module gna_tb;
         abort_at(kind, AddrWidth'(number[2]), number[3], number[4], matched);
         if (!matched)
           script_error($sformatf("abort_at: no %s within %0d cycles", words[1], number[4]));
+      end
+
+      "drain_watch": begin
+        int unsigned kind;
+        case (words[1])
+          "read_error": kind = TriggerReadError;
+          "write_error": kind = TriggerWriteError;
+          default: begin
+            script_error($sformatf("drain_watch: unknown event '%s'", words[1]));
+            return;
+          end
+        endcase
+        if (number[2] > 64'hFFFF || number[3] == 0) begin
+          script_error("drain_watch needs a ring index of 16 bits and a time-out");
+          return;
+        end
+        drain_watch(kind, number[2][15:0], number[3], matched);
+        if (!matched)
+          script_error($sformatf("drain_watch: no %s within %0d cycles", words[1], number[3]));
+      end
+
+      "clear_on_error": begin
+        if (number[1] == 0) begin
+          script_error("clear_on_error needs a time-out");
+          return;
+        end
+        clear_on_error(number[1], matched);
+        if (!matched)
+          script_error($sformatf("clear_on_error: STATUS shows no ERROR within %0d cycles",
+                                 number[1]));
       end
 
       "tile_watch": begin
