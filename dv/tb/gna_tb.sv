@@ -1010,9 +1010,9 @@ module gna_tb;
   // Read STATUS, ERR_CODE, RING_HEAD and IRQ_STATUS in turn, back to back, from the cycle
   // after a job's first error event until STATUS reads BUSY clear. Every read with a burst open
   // in its setup or access cycle must find STATUS.BUSY set, neither STATUS.ERROR nor
-  // IRQ_STATUS.ERROR, ERR_CODE zero and RING_HEAD still at the failed descriptor. The setup
-  // phase of each read follows the edge that the host wakes on, so the counts of that edge
-  // belong to the access cycle and those taken at the setup edge to the setup cycle.
+  // IRQ_STATUS.ERROR, ERR_CODE zero and RING_HEAD still at the failed descriptor. The host
+  // returns in the time step of the edge that ends the access cycle, before that edge's
+  // updates, so the open counts it sees are those of the access cycle and the setup cycle.
   task automatic drain_watch(input int unsigned kind, input logic [15:0] head,
                              input longint unsigned timeout, output bit seen);
     logic [ApbAddrWidth-1:0] order[DrainRegisters];
