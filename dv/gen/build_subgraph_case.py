@@ -436,7 +436,11 @@ class SubgraphCaseBuilder:
             slot, index = batch["slot"], batch["index"]
             self.ring["tail"] = (index + 1) % self.ring["size"]
             faults = []
+            batch["beat_fault"] = None
             for fault in batch["spec"].get("faults", []):
+                if "beat" in fault:
+                    batch["beat_fault"] = self.beat_fault(name, fault)
+                    continue
                 refuse_unknown("fault of %s" % name, fault,
                                {"kind", "array", "offset", "length", "resp"})
                 base = self.array_address(batch, fault["array"], slot)
@@ -445,10 +449,31 @@ class SubgraphCaseBuilder:
                                 + number(fault.get("length", BEAT)), BEAT) - 1
                 faults.append(sm.Fault(fault["kind"], low, high, RESPONSES[fault["resp"]]))
             batch["faults"] = faults
+            if batch["beat_fault"] and faults:
+                raise CaseError("batch %s mixes a fault by beat number with others" % name)
             batch["armed"] = False
             self.pending.append(name)
         self.arm_pending()
         self.script.apb_write(REG_RING_TAIL, self.ring["tail"])
+
+    def beat_fault(self, name, fault):
+        """A read fault on the batch's Nth read beat after its descriptor, whichever line the
+        block reads then."""
+        refuse_unknown("fault of %s" % name, fault, {"kind", "beat", "resp"})
+        if fault["kind"] != "rd":
+            raise CaseError("batch %s: only a read fault can be placed by beat number" % name)
+        dry = self.batches[name]["dry"]
+        if dry is None or dry.error:
+            raise CaseError("batch %s: a fault by beat number needs a batch that completes"
+                            % name)
+        beat = number(fault["beat"])
+        if not 1 <= beat <= sum(len(readers) for readers in dry.reads.values()):
+            raise CaseError("batch %s reads no beat %d" % (name, beat))
+        return beat, RESPONSES[fault["resp"]]
+
+    @staticmethod
+    def has_faults(batch):
+        return bool(batch["faults"] or batch.get("beat_fault"))
 
     def arm_pending(self):
         """Arm the injections of the pending batches up to the first one with faults, which
@@ -456,12 +481,15 @@ class SubgraphCaseBuilder:
         injections are armed when the ring is resumed."""
         for name in self.pending:
             batch = self.batches[name]
-            if not batch["faults"]:
+            if not self.has_faults(batch):
                 continue
             if not batch["armed"]:
                 for fault in batch["faults"]:
                     self.script.add("inject_rd" if fault.kind == "rd" else "inject_wr",
                                     "%x" % fault.low, "%x" % fault.high, fault.resp)
+                if batch["beat_fault"]:
+                    self.script.add("inject_rd_beat", "%x" % batch["slot"],
+                                    *batch["beat_fault"])
                 self.script.add("quiet_arm", "%x" % (batch["slot"] + sm.STATUS_BEAT))
                 batch["armed"] = True
             break
@@ -498,6 +526,17 @@ class SubgraphCaseBuilder:
         self.script.add("abort_after_error", fault.kind, "%x" % fault.low, "%x" % fault.high,
                         offset, self.max_wait())
         batch["abort"] = sm.ABORT_AFTER_ERROR
+
+    def step_drain_reads(self, step):
+        """STATUS, ERR_CODE, RING_HEAD and IRQ_STATUS read back to back from the batch's
+        first error response until the block is idle. Until the status record's response
+        they must show the batch still running and the ring head on it."""
+        name = step["batch"]
+        batch = self.batches[name]
+        if name not in self.pending or not batch.get("armed"):
+            raise CaseError("drain_reads needs batch %s pending with its faults armed" % name)
+        self.script.add("drain_reads", "%x" % batch["slot"], "%x" % batch["index"],
+                        self.max_wait())
 
     def step_reset(self, step):
         length = number(step.get("length", 3))
@@ -701,10 +740,16 @@ class SubgraphCaseBuilder:
         batch = self.batches[name]
         expect = batch["spec"].get("expect")
         abort = batch.get("abort", False)
-        if batch["faults"] and not batch["armed"]:
+        if self.has_faults(batch) and not batch["armed"]:
             raise CaseError("batch %s runs before its injections could be armed" % name)
+        faults = batch["faults"]
+        if batch["beat_fault"]:
+            if expect or abort:
+                raise CaseError("batch %s: a fault by beat number takes no expect or abort"
+                                % name)
+            faults = [self.stand_in_fault(batch)]
         try:
-            outcome = self.model.run(batch["slot"], batch["index"], batch["faults"], abort)
+            outcome = self.model.run(batch["slot"], batch["index"], faults, abort)
             choices = None
         except Unpredictable as reason:
             if not expect:
@@ -731,19 +776,56 @@ class SubgraphCaseBuilder:
                     self.model.epoch = self.model.epoch % EPOCHS + 1
                     outcome.epoch = self.model.epoch
                 self.forget_outputs(batch, status=True)
+        if batch["beat_fault"]:
+            # The line and so the record's first two words depend on the block's read order.
+            # The testbench compares them with the error registers.
+            self.memory.forget(batch["slot"] + sm.STATUS_OFFSET, 8)
         batch["outcome"] = outcome
         batch["choices"] = choices
         return outcome
+
+    def stand_in_fault(self, batch):
+        """A fault on a line that one client of one hop reads, for the model run of a batch
+        with a fault by beat number. Every line stops the batch alike, and the outcomes of
+        the other lines are listed for the testbench."""
+        resp = batch["beat_fault"][1]
+        for line, readers in sorted(batch["dry"].reads.items()):
+            if len({(client, hop) for client, hop, _ in readers}) == 1:
+                return sm.Fault("rd", line, line + BEAT - 1, resp)
+        raise CaseError("every line of the batch is read by more than one hop or client")
+
+    def beat_fault_lines(self, label, batch):
+        """File of the ERR_CODE words that each line read by the batch allows, with a word
+        for each client and hop that reads it."""
+        resp = batch["beat_fault"][1]
+        code = sm.Fault("rd", 0, 0, resp).code()
+        path = "beat_fault_%s.txt" % label
+        with open(os.path.join(self.outdir, path), "w") as out:
+            for line, readers in sorted(batch["outcome"].batch.reads.items()):
+                for client, hop in sorted({(client, hop) for client, hop, _ in readers}):
+                    out.write("%x %x\n" % (line, code | client << 8 | hop << 12))
+        return path
 
     def step_wait(self, step):
         s = self.script
         done = []
         error = None
+        cleared = None
         while self.pending:
             name = self.pending.pop(0)
             outcome = self.run_model(name)
             done.append(name)
             self.fetches += 1
+            if outcome.error and step.get("clear_on_error") and cleared is None:
+                # The ring resumes at once, with no chance to arm later injections
+                cleared = name
+                if self.batches[name]["beat_fault"]:
+                    raise CaseError("clear_on_error cannot check the record of batch %s, "
+                                    "whose fault is placed by beat number" % name)
+                if any(self.has_faults(self.batches[later]) for later in self.pending):
+                    raise CaseError("clear_on_error needs the batches behind %s free of "
+                                    "faults" % name)
+                continue
             if outcome.error:
                 error = name
                 break
@@ -751,8 +833,14 @@ class SubgraphCaseBuilder:
                 break
         if not done:
             raise CaseError("wait without a submitted batch")
+        if step.get("clear_on_error") and cleared is None:
+            raise CaseError("clear_on_error without a failing batch")
         for name in done:
             self.cycle_budget += self.batch_cycles(self.batches[name])
+
+        # Clear the error as soon as STATUS shows it
+        if cleared:
+            s.add("clear_on_error", self.max_wait())
 
         # Wait for the ring to go idle or halt
         if error:
@@ -779,6 +867,10 @@ class SubgraphCaseBuilder:
                      "address": "%#x" % outcome.address, "epoch": outcome.epoch,
                      "choices": batch["choices"] and
                      [["%#x" % w, "%#x" % a] for w, a in batch["choices"]]}
+            if batch["beat_fault"]:
+                entry.update({"client": -1, "hop": -1,
+                              "address": "read beat %d" % batch["beat_fault"][0],
+                              "choices": "by the line read"})
             self.manifest["batches"].append(entry)
             invalid = outcome.code == sm.ERR_DESCRIPTOR
             fetch_failed = outcome.error and outcome.client == sm.CLIENT_DESC
@@ -807,21 +899,29 @@ class SubgraphCaseBuilder:
                 self.window["exact"] = False
             self.allow_writes(batch, capacity=outcome.error or outcome.counters is None)
 
-            # Error registers and the record
-            if outcome.error:
-                choices = batch["choices"] or [(outcome.code | outcome.client << 8
-                                                | outcome.hop << 12, outcome.address)]
-                for word, address in choices:
-                    s.add("allow_error", "%x" % word, "%x" % address)
+            # Error registers and the record. A cleared error leaves only the record.
+            if outcome.error and name != cleared:
+                if batch["beat_fault"]:
+                    s.add("allow_beat_fault", self.beat_fault_lines(label, batch))
+                else:
+                    choices = batch["choices"] or [(outcome.code | outcome.client << 8
+                                                    | outcome.hop << 12, outcome.address)]
+                    for word, address in choices:
+                        s.add("allow_error", "%x" % word, "%x" % address)
                 s.add("check_error", "%x" % batch["index"], "%x" % batch["slot"],
                       int(outcome.status_written))
-                if batch["faults"] or batch.get("abort"):
+                if self.has_faults(batch) or batch.get("abort"):
                     s.add("quiet_check")
                 if step.get("stop_counts") and outcome.status_written:
                     s.add("stop_counts", "%x" % batch["slot"])
             if outcome.status_written:
                 s.add("batch_cycles", label, "%x" % batch["slot"])
             self.manifest["tbcount_labels"].append(label)
+
+        # Error registers left clear by the clear
+        if cleared and not error:
+            for offset in (REG_ERR_CODE, 0x02C, 0x030, 0x034):
+                s.apb_read(offset, 0)
 
         # Ring registers and status
         self.ring["head"] = (self.ring["head"] + len(done)) % self.ring["size"]
@@ -938,6 +1038,8 @@ class SubgraphCaseBuilder:
                 self.step_abort(step)
             elif op == "abort_after_error":
                 self.step_abort_after_error(step)
+            elif op == "drain_reads":
+                self.step_drain_reads(step)
             elif op == "reset":
                 self.step_reset(step)
             elif op == "clear_error":

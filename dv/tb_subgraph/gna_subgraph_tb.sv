@@ -17,6 +17,9 @@ module gna_subgraph_tb;
 
   // Register map
   localparam logic [ApbAddrWidth-1:0] CtrlOffset = 12'h004;
+  localparam logic [ApbAddrWidth-1:0] StatusOffset = 12'h008;
+  localparam logic [ApbAddrWidth-1:0] IrqStatusOffset = 12'h00C;
+  localparam logic [ApbAddrWidth-1:0] RingHeadOffset = 12'h020;
   localparam logic [ApbAddrWidth-1:0] ErrCodeOffset = 12'h028;
   localparam logic [ApbAddrWidth-1:0] ErrAddrLowOffset = 12'h02C;
   localparam logic [ApbAddrWidth-1:0] ErrAddrHighOffset = 12'h030;
@@ -34,9 +37,12 @@ module gna_subgraph_tb;
   localparam logic [ApbAddrWidth-1:0] LocalIdsOffset = 12'h12C;
   localparam logic [ApbAddrWidth-1:0] EdgesOffset = 12'h13C;
   localparam logic [ApbAddrWidth-1:0] LastCounter = 12'h14C;
+  localparam int unsigned BusyBit = 0;
+  localparam int unsigned ErrorBit = 1;
   localparam int unsigned AbortBit = 1;
   localparam int unsigned ClearCountersBit = 3;
   localparam logic [ApbDataWidth-1:0] CtrlEnableAbort = 32'h3;
+  localparam logic [ApbDataWidth-1:0] CtrlEnableClearError = 32'h5;
 
   // Descriptor ring: two-beat fetch, status record at 0x60 in the beat at 0x40
   localparam logic [7:0] DescriptorLength = 8'd1;
@@ -83,6 +89,7 @@ module gna_subgraph_tb;
   logic [AxiIdWidth-1:0] rid;
   logic [BeatWidth-1:0] rdata;
   logic [1:0] rresp;
+  logic [1:0] memory_rresp;
   logic rlast;
   logic rvalid;
   logic rready;
@@ -217,7 +224,7 @@ module gna_subgraph_tb;
       .arready_o(arready),
       .rid_o    (rid),
       .rdata_o  (rdata),
-      .rresp_o  (rresp),
+      .rresp_o  (memory_rresp),
       .rlast_o  (rlast),
       .rvalid_o (rvalid),
       .rready_i (rready),
@@ -390,6 +397,31 @@ module gna_subgraph_tb;
     aw_waiting <= awvalid === 1'b1 && awready !== 1'b1;
   end
 
+  // Read fault placed by its beat number within a batch. The response is replaced on the
+  // beat that the block takes as that number, whatever its address, so the error can land
+  // while many bursts are still open.
+  bit beat_fault_armed;
+  bit beat_fault_fired;
+  logic beat_fault_hot;
+  logic [1:0] beat_fault_resp;
+  logic [AddrWidth-1:0] beat_fault_descriptor;
+  logic [AddrWidth-1:0] beat_fault_address;
+  longint unsigned beat_fault_number;
+  longint unsigned beat_fault_count;
+
+  initial begin
+    beat_fault_armed = 1'b0;
+    beat_fault_fired = 1'b0;
+    beat_fault_hot = 1'b0;
+    beat_fault_resp = 2'b00;
+    beat_fault_descriptor = '0;
+    beat_fault_address = '0;
+    beat_fault_number = 0;
+    beat_fault_count = 0;
+  end
+
+  assign rresp = beat_fault_hot ? beat_fault_resp : memory_rresp;
+
   // Address ranges named by the script
   typedef struct {
     logic [AddrWidth-1:0] low;
@@ -553,10 +585,28 @@ module gna_subgraph_tb;
   always @(posedge clk) begin
     if (rst_ni !== 1'b1) begin
       clear_traffic();
+      beat_fault_armed = 1'b0;
     end else begin
       // Read beats, each counted by the array its address lies in
       if (read_beat) begin
         int kind;
+
+        // Count the running batch's beats for a fault placed by number
+        if (beat_fault_armed && batch_state == BatchRun && batch_descriptor == beat_fault_descriptor)
+        begin
+          beat_fault_count++;
+          if (beat_fault_count == beat_fault_number) begin
+            beat_fault_armed = 1'b0;
+            beat_fault_fired = 1'b1;
+            beat_fault_address = beat_address[rid];
+            if (rresp !== beat_fault_resp)
+              tb_error($sformatf("read beat %0d of the batch at cycle %0d carried rresp %b, not %b",
+                                 beat_fault_number, cycles, rresp, beat_fault_resp));
+            else
+              $display("TB read beat %0d of the batch, 0x%010h, answered with rresp %b at cycle %0d",
+                       beat_fault_number, beat_fault_address, rresp, cycles);
+          end
+        end
         kind = read_class(beat_address[rid]);
         if (kind < 0) begin
           unclassed_beats++;
@@ -681,6 +731,10 @@ module gna_subgraph_tb;
         written_beats++;
       end
     end
+
+    // Present the fault on whichever beat comes next once the count is one short
+    beat_fault_hot <= beat_fault_armed && batch_state == BatchRun &&
+        batch_descriptor == beat_fault_descriptor && beat_fault_count + 1 == beat_fault_number;
   end
   /* verilator lint_on BLKSEQ */
 
@@ -934,6 +988,337 @@ module gna_subgraph_tb;
     end
   end
 
+  // Bursts open at the ports against reads of STATUS and the error registers. A read that
+  // shows an error fails when a read burst (address taken, last beat not yet) or a write
+  // burst (address or first beat taken, response not yet) is open after its setup or its
+  // access cycle. A burst that closes in the setup cycle itself no longer counts.
+  longint unsigned read_bursts_taken;
+  longint unsigned read_bursts_ended;
+  longint unsigned write_addresses_seen;
+  longint unsigned write_data_bursts;
+  longint unsigned write_bursts_answered;
+  bit write_data_open;
+  longint unsigned reads_open_now;
+  longint unsigned writes_open_now;
+  longint unsigned reads_open_read;
+  longint unsigned writes_open_read;
+  int unsigned error_reads;
+  int unsigned error_reads_shown;
+  int unsigned error_reads_open;
+
+  // Reads of a batch's drain, from its first error response to its status record's response
+  bit drain_armed;
+  bit drain_started;
+  bit drain_record_issued;
+  bit drain_closed;
+  bit drain_read_inside;
+  logic [AddrWidth-1:0] drain_descriptor;
+  logic [15:0] drain_head;
+  longint unsigned drain_error_cycle;
+  longint unsigned drain_closed_cycle;
+  longint unsigned drain_first_error_shown;
+  int unsigned drain_reads_checked;
+  int unsigned drain_reads_open;
+
+  initial begin
+    drain_armed = 1'b0;
+    error_reads = 0;
+    error_reads_shown = 0;
+    error_reads_open = 0;
+  end
+
+  function automatic bit watched_register(logic [ApbAddrWidth-1:0] offset);
+    return offset == StatusOffset || offset == ErrCodeOffset || offset == ErrAddrLowOffset ||
+        offset == ErrAddrHighOffset || offset == ErrIndexOffset;
+  endfunction
+
+  function automatic string register_name(logic [ApbAddrWidth-1:0] offset);
+    case (offset)
+      StatusOffset: return "STATUS";
+      IrqStatusOffset: return "IRQ_STATUS";
+      RingHeadOffset: return "RING_HEAD";
+      ErrCodeOffset: return "ERR_CODE";
+      ErrAddrLowOffset: return "ERR_ADDR_LO";
+      ErrAddrHighOffset: return "ERR_ADDR_HI";
+      ErrIndexOffset: return "ERR_INDEX";
+      default: return $sformatf("0x%03h", offset);
+    endcase
+  endfunction
+
+  // Value of a drain read that shows the batch's end too early, or an empty string
+  function automatic string early_end(logic [ApbAddrWidth-1:0] offset,
+                                      logic [ApbDataWidth-1:0] data, logic [15:0] head);
+    case (offset)
+      StatusOffset:
+      if (data[ErrorBit] !== 1'b0 || data[BusyBit] !== 1'b1) return "ERROR set or BUSY clear";
+      ErrCodeOffset: if (data !== '0) return "nonzero";
+      RingHeadOffset:
+      if (data !== ApbDataWidth'(head)) return $sformatf("advanced from %0d", head);
+      IrqStatusOffset: if (data[ErrorBit] !== 1'b0) return "ERROR set";
+      default: return "";
+    endcase
+    return "";
+  endfunction
+
+  // The counts change in place within the cycle, so the blocking updates are meant.
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    if (rst_ni !== 1'b1) begin
+      read_bursts_taken = 0;
+      read_bursts_ended = 0;
+      write_addresses_seen = 0;
+      write_data_bursts = 0;
+      write_bursts_answered = 0;
+      write_data_open = 1'b0;
+      reads_open_now = 0;
+      writes_open_now = 0;
+      reads_open_read = 0;
+      writes_open_read = 0;
+      drain_armed = 1'b0;
+    end else begin
+      bit register_read;
+      bit shown;
+      bit draining;
+      string early;
+
+      // Bursts open once this cycle's handshakes have taken effect
+      if (read_address) read_bursts_taken++;
+      if (read_beat && rlast === 1'b1) read_bursts_ended++;
+      if (write_address) write_addresses_seen++;
+      if (write_beat) begin
+        if (!write_data_open) write_data_bursts++;
+        write_data_open = wlast !== 1'b1;
+      end
+      if (write_response) write_bursts_answered++;
+      reads_open_now = read_bursts_taken - read_bursts_ended;
+      writes_open_now = (write_addresses_seen > write_data_bursts ? write_addresses_seen :
+                         write_data_bursts) - write_bursts_answered;
+
+      // The drain of the armed batch
+      if (drain_armed && !drain_started &&
+          ((read_beat && rresp[1] === 1'b1) || (write_response && bresp[1] === 1'b1))) begin
+        drain_started = 1'b1;
+        drain_error_cycle = cycles;
+      end
+      if (drain_started && write_address && awaddr == drain_descriptor + StatusBeatOffset)
+        drain_record_issued = 1'b1;
+      if (drain_record_issued && !drain_closed && write_response && writes_open_now == 0) begin
+        drain_closed = 1'b1;
+        drain_closed_cycle = cycles;
+      end
+      draining = drain_started && !drain_closed;
+
+      // Setup phase, then the access phase that completes the read
+      register_read = psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && pwrite === 1'b0;
+      if (psel === 1'b1 && penable !== 1'b1) begin
+        reads_open_read = reads_open_now;
+        writes_open_read = writes_open_now;
+        drain_read_inside = draining;
+      end else if (psel === 1'b1) begin
+        if (reads_open_now > reads_open_read) reads_open_read = reads_open_now;
+        if (writes_open_now > writes_open_read) writes_open_read = writes_open_now;
+        drain_read_inside = drain_read_inside || draining;
+      end
+
+      if (register_read && watched_register(paddr)) begin
+        error_reads++;
+        shown = paddr == StatusOffset ? prdata[ErrorBit] !== 1'b0 : prdata !== '0;
+        if (shown) error_reads_shown++;
+        if (reads_open_read != 0 || writes_open_read != 0) error_reads_open++;
+        if (shown && (reads_open_read != 0 || writes_open_read != 0))
+          tb_error($sformatf("%s read 0x%08h at cycle %0d with %0d read and %0d write bursts open",
+                             register_name(paddr), prdata, cycles, reads_open_read,
+                             writes_open_read));
+        if (paddr == StatusOffset && prdata[BusyBit] === 1'b1 && prdata[ErrorBit] === 1'b1)
+          tb_error($sformatf("STATUS read 0x%08h at cycle %0d with BUSY and ERROR both set", prdata,
+                             cycles));
+      end
+
+      // Every register of the rotation while the armed batch drains
+      if (register_read && drain_armed) begin
+        if (drain_started && drain_first_error_shown == 0 && paddr == StatusOffset &&
+            prdata[ErrorBit] === 1'b1)
+          drain_first_error_shown = cycles;
+        if (drain_read_inside) begin
+          drain_reads_checked++;
+          if (reads_open_read != 0 || writes_open_read != 0) drain_reads_open++;
+          early = early_end(paddr, prdata, drain_head);
+          if (early != "")
+            tb_error($sformatf(
+                     "%s read 0x%08h at cycle %0d, %s, before the drain ended (%0d read and %0d write bursts open%s)",
+                     register_name(paddr), prdata, cycles, early, reads_open_read,
+                     writes_open_read, drain_record_issued ? "" : ", no status record yet"));
+        end
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  // Read STATUS, ERR_CODE, RING_HEAD and IRQ_STATUS back to back from the batch's first
+  // error response until STATUS reads BUSY clear. The monitor above checks every read
+  // taken before the status record's response; RING_HEAD must still read head then.
+  task automatic drain_reads(input logic [AddrWidth-1:0] descriptor, input logic [15:0] head,
+                             input longint unsigned timeout);
+    logic [ApbAddrWidth-1:0] rotation[4];
+    logic [ApbDataWidth-1:0] data;
+    longint unsigned start;
+    longint unsigned first_read;
+    int unsigned reads;
+    bit error_seen;
+    bit idle;
+    rotation = '{StatusOffset, ErrCodeOffset, RingHeadOffset, IrqStatusOffset};
+    drain_descriptor = descriptor;
+    drain_head = head;
+    drain_started = 1'b0;
+    drain_record_issued = 1'b0;
+    drain_closed = 1'b0;
+    drain_read_inside = 1'b0;
+    drain_first_error_shown = 0;
+    drain_reads_checked = 0;
+    drain_reads_open = 0;
+    drain_armed = 1'b1;
+
+    // Sample the response handshakes at each edge
+    start = cycles;
+    error_seen = 1'b0;
+    while (!error_seen && cycles - start < timeout) begin
+      @(posedge clk);
+      error_seen = (read_beat && rresp[1] === 1'b1) || (write_response && bresp[1] === 1'b1);
+    end
+    if (!error_seen) begin
+      script_error($sformatf("drain_reads: no error response in %0d cycles", timeout));
+      drain_armed = 1'b0;
+      return;
+    end
+
+    // The rotation, each setup phase right after the previous access phase
+    first_read = cycles + 1;
+    reads = 0;
+    idle = 1'b0;
+    while (!idle && cycles - start < timeout) begin
+      u_apb.read_at_edge(rotation[reads%4], data);
+      idle = rotation[reads%4] == StatusOffset && data[BusyBit] === 1'b0;
+      reads++;
+    end
+    @(posedge clk);
+    drain_armed = 1'b0;
+
+    if (!idle) script_error($sformatf("drain_reads: STATUS still BUSY after %0d cycles", timeout));
+    else if (!drain_closed)
+      script_error($sformatf("drain_reads: STATUS reads BUSY clear with no status record response of 0x%010h",
+                             descriptor));
+    else if (drain_reads_checked == 0)
+      script_error("drain_reads: no read fell between the error response and the status record's response");
+    $display("TB drain reads: error response at cycle %0d, %0d reads from cycle %0d, %0d of them before the status record's response at cycle %0d (%0d with bursts open), STATUS first shows ERROR at cycle %0d",
+             drain_error_cycle, reads, first_read, drain_reads_checked, drain_closed_cycle,
+             drain_reads_open, drain_first_error_shown);
+  endtask
+
+  // Poll STATUS back to back until it shows ERROR, write CLEAR_ERROR in the next transfer
+  // and read STATUS in the one after. The injections are dropped at the poll's last read,
+  // so the batches behind run clean.
+  task automatic clear_on_error(input longint unsigned timeout);
+    logic [ApbDataWidth-1:0] data;
+    logic [ApbDataWidth-1:0] shown;
+    longint unsigned start;
+    longint unsigned shown_cycle;
+    longint unsigned write_cycle;
+    int unsigned polls;
+    start = cycles;
+    u_apb.read(StatusOffset, data);
+    polls = 1;
+    while (data[ErrorBit] !== 1'b1 && cycles - start < timeout) begin
+      u_apb.read_at_edge(StatusOffset, data);
+      polls++;
+    end
+    if (data[ErrorBit] !== 1'b1) begin
+      script_error($sformatf("clear_on_error: STATUS 0x%08h, no ERROR in %0d cycles", data,
+                             timeout));
+      return;
+    end
+    shown = data;
+    shown_cycle = cycles;
+    end_quiet("clear_on_error");
+    u_mem.clear_injections();
+    beat_fault_armed = 1'b0;
+
+    // Clear in the next transfer, then read STATUS in the one after
+    u_apb.write_at_edge(CtrlOffset, CtrlEnableClearError);
+    write_cycle = cycles;
+    u_apb.read_at_edge(StatusOffset, data);
+    if (write_cycle - shown_cycle != 2 || cycles - write_cycle != 2)
+      script_error($sformatf("clear_on_error: transfers ended at cycles %0d, %0d and %0d, not back to back",
+                             shown_cycle, write_cycle, cycles));
+    else if (data[ErrorBit] !== 1'b0)
+      script_error($sformatf("clear_on_error: STATUS 0x%08h after CLEAR_ERROR at cycle %0d, read 0x%08h at cycle %0d",
+                             shown, write_cycle, data, cycles));
+    else
+      $display("TB STATUS 0x%08h at cycle %0d after %0d polls, CLEAR_ERROR at cycle %0d, STATUS 0x%08h at cycle %0d",
+               shown, shown_cycle, polls, write_cycle, data, cycles);
+  endtask
+
+  // End the watch for new addresses after a stop and report it
+  function automatic void end_quiet(string command);
+    if (!quiet_started)
+      script_error($sformatf("%s: the batch never stopped on an error response or abort", command));
+    else if (quiet_violations != 0)
+      script_error($sformatf("%0d new addresses issued after the batch stopped at cycle %0d",
+                             quiet_violations, quiet_from));
+    else $display("TB no new address after the stop at cycle %0d", quiet_from);
+    quiet_armed   = 1'b0;
+    quiet_started = 1'b0;
+  endfunction
+
+  // Allow the outcomes that a file lists for the line of the beat fault, one address and
+  // ERR_CODE word a line
+  task automatic allow_beat_fault(input string path, output bit ok);
+    int handle;
+    int line_number;
+    int allowed;
+    string text;
+    ok = 1'b0;
+    if (!beat_fault_fired) begin
+      script_error($sformatf("allow_beat_fault: read beat %0d of the batch was never answered",
+                             beat_fault_number));
+      return;
+    end
+    handle = $fopen(path, "r");
+    if (handle == 0) begin
+      script_error($sformatf("allow_beat_fault: cannot open %s", path));
+      return;
+    end
+    line_number = 0;
+    allowed = 0;
+    forever begin
+      logic [63:0] address;
+      logic [63:0] word;
+      string words[$];
+      if (!read_line(handle, text)) break;
+      line_number++;
+      split_words(text, words);
+      if (words.size() == 0) continue;
+      if (words.size() != 2 || !parse_hex(words[0], address) || !parse_hex(words[1], word)) begin
+        script_error($sformatf("%s:%0d: bad line", path, line_number));
+        $fclose(handle);
+        return;
+      end
+      if (AddrWidth'(address) == beat_fault_address) begin
+        allowed_codes.push_back(ApbDataWidth'(word));
+        allowed_addresses.push_back(beat_fault_address);
+        allowed++;
+      end
+    end
+    $fclose(handle);
+    if (allowed == 0) begin
+      script_error($sformatf("allow_beat_fault: read beat %0d, 0x%010h, is no line that the model reads",
+                             beat_fault_number, beat_fault_address));
+      return;
+    end
+    $display("TB read beat %0d at 0x%010h allows %0d outcomes", beat_fault_number,
+             beat_fault_address, allowed);
+    ok = 1'b1;
+  endtask
+
   // Reset pulse, returning in time for an access in the first cycle after reset
   task automatic pulse_reset(int unsigned length);
     @(posedge clk);
@@ -1170,6 +1555,10 @@ module gna_subgraph_tb;
       "abort_after_error": format = "shhdd";
       "reset_after_read": format = "hhddd";
       "quiet_arm", "stop_counts": format = "h";
+      "inject_rd_beat": format = "hdd";
+      "allow_beat_fault": format = "s";
+      "drain_reads": format = "hhd";
+      "clear_on_error": format = "d";
       "check_error": format = "hhd";
       "counters": format = "ds";
       "batch_cycles": format = "sh";
@@ -1284,7 +1673,10 @@ module gna_subgraph_tb;
           u_mem.add_write_injection(AddrWidth'(number[1]), AddrWidth'(number[2]), number[3][1:0]);
       end
 
-      "clear_inject": u_mem.clear_injections();
+      "clear_inject": begin
+        u_mem.clear_injections();
+        beat_fault_armed = 1'b0;
+      end
 
       "read_range", "write_range", "lookup_range", "ring_range": begin
         if (number[1] >= number[2]) begin
@@ -1486,16 +1878,29 @@ module gna_subgraph_tb;
         quiet_armed = 1'b1;
       end
 
-      "quiet_check": begin
-        if (!quiet_started)
-          script_error("quiet_check: the batch never stopped on an error response or abort");
-        else if (quiet_violations != 0)
-          script_error($sformatf("%0d new addresses issued after the batch stopped at cycle %0d",
-                                 quiet_violations, quiet_from));
-        else $display("TB no new address after the stop at cycle %0d", quiet_from);
-        quiet_armed   = 1'b0;
-        quiet_started = 1'b0;
+      "quiet_check": end_quiet("quiet_check");
+
+      "inject_rd_beat": begin
+        if (number[2] == 0 || number[3] < 2 || number[3] > 3) begin
+          script_error("inject_rd_beat needs a beat number from 1 and a response of 2 or 3");
+          return;
+        end
+        beat_fault_descriptor = AddrWidth'(number[1]);
+        beat_fault_number = number[2];
+        beat_fault_resp = number[3][1:0];
+        beat_fault_count = 0;
+        beat_fault_fired = 1'b0;
+        beat_fault_armed = 1'b1;
       end
+
+      "allow_beat_fault": begin
+        allow_beat_fault(join_path(script_folder, words[1]), matched);
+        if (!matched) return;
+      end
+
+      "drain_reads": drain_reads(AddrWidth'(number[1]), 16'(number[2]), number[3]);
+
+      "clear_on_error": clear_on_error(number[1]);
 
       "allow_error": begin
         allowed_codes.push_back(ApbDataWidth'(number[1]));
@@ -1596,6 +2001,8 @@ module gna_subgraph_tb;
                irq_done_sets, irq_error_sets, irq_reads_checked);
       $display("TB read IDs held at most: walk %0d, fetch %0d", held_peak[ClassWalk],
                held_peak[ClassFetch]);
+      $display("TB %0d reads of STATUS and the error registers, %0d showing an error, %0d with bursts open",
+               error_reads, error_reads_shown, error_reads_open);
       $display("TB batches %0d, interrupts seen %0d, errors %0d", batches_seen, irq_rises,
                error_count);
       tb_finish();
