@@ -96,7 +96,7 @@ without the buffers that layout adds to nets of high fan-out.
    :delim: |
 
    Top | Cells | Registers | Estimate slack (ps) | Worst slack, unrepaired (ps)
-   gna_cmd | 12,700 | 3,306 | +2 | -78
+   gna_cmd | 12,731 | 3,306 | +5 | -86
    gna_mem | 26,680 | 6,821 | +1 | -258
    gna_edge | 60,693 | 15,728 | +104 | -76
    gna_sched | 18,105 | 4,556 | +7 | +70
@@ -105,9 +105,9 @@ without the buffers that layout adds to nets of high fan-out.
    gna_abc | 20,730 | 4,785 | +32 | not recorded
    gna_comb | 683,179 | 139,280 | +13 | -110
 
-These figures are under the port budgets below. gna_cmd and gna_comb were
-synthesized again for this release's changes, and the other units' RTL is that
-of the figures of release 1.3. Every
+These figures are under the port budgets below. gna_cmd was synthesized again
+for this release's change and gna_comb for release 1.4's, and the other units'
+RTL is that of the figures of release 1.3. Every
 unit synthesized meets the 2,222 ps clock in the estimate. The layout units
 inside gna_simd and gna_comb also meet it when each is synthesized alone, as
 ``make pnr`` does. What still fails unrepaired is mostly the fan-out of nets
@@ -116,11 +116,11 @@ RAMs' address and enable nets and the requantization multiplies in gna_simd,
 and m_axi_wready_i into the write buffer's pointers in gna_mem (258 ps behind
 478 ps of slow nets).
 
-Synthesized whole (``make synth SYNTH_TOPS=gna_top``), the top has 1,537,188
-cells and 299,926 registers and meets the clock in the estimate by 66 ps. Six
+Synthesized whole (``make synth SYNTH_TOPS=gna_top``), the top has 1,542,237
+cells and 299,926 registers and meets the clock in the estimate by 87 ps. Four
 of its groups fail unrepaired on logic alone, all in gna_simd_final, from the
 requantization lanes' rounding, quotient and bias registers into the ABC data
-and skid registers, by up to 88.3 ps. The same paths fail unrepaired when the
+and skid registers, by up to 72.8 ps. The same paths fail unrepaired when the
 unit is synthesized alone, by up to 150 ps, and its layout under the earlier
 budgets met them.
 
@@ -195,7 +195,7 @@ settings.
    :delim: |
 
    Layout | Attempt | Setup WC | Setup BC | Hold BC | Hold WC | Insertion | Latency | DRC | Unrouted | Result
-   gna_cmd | 1 | 170.9 | 388.5 | 6.3 | 29.6 | 75.6 | 63 | 0 | 0 | pass
+   gna_cmd | 1 | 133.6 | 382.7 | 8.1 | 32.7 | 75.1 | 63 | 0 | 0 | pass
    gna_mem | 1 | 177.1 | 342.2 | 6.2 | 37.5 | 104.6 | 96 | 0 | 0 | pass
    gna_abc | 1 | 43.6 | 324.9 | 9.4 | 41.0 | 230.7 | 196 | 0 | 0 | pass
    gna_sched | 1 | 492.2 | 762.5 | 20.1 | 46.4 | 88.9 | 71 | 0 | 0 | pass
@@ -219,7 +219,7 @@ settings.
    gna_comb_loader | 2 | 52.8 | 225.8 | 9.5 | 21.3 | 40.95 | 41 | 0 | 0 | miss, latency 0.05 ps above the insertion delay
    gna_comb_fetch | 1 | 194.5 | 242.0 | 9.6 | 17.2 | 33.4 | 31 | 0 | 0 | pass
    gna_comb_pe | 1 | 92.1 | 578.1 | 9.2 | 29.4 | 32.9 | 32 | 0 | 0 | pass
-   gna_subgraph_cmd | 1 | 232.8 | 369.0 | 7.8 | 28.3 | 77.6 | 62 | 0 | 0 | pass
+   gna_subgraph_cmd | 1 | 258.1 | 416.2 | 9.0 | 21.9 | 74.3 | 62 | 0 | 0 | pass
    gna_subgraph_walk | 1 | 236.1 | 508.7 | 9.1 | 25.2 | 90.0 | 71 | 0 | 0 | pass
    gna_subgraph_fetch | 2 | 92.0 | 434.4 | 9.3 | 90.3 | 139.2 | 123 | 0 | 0 | pass
    gna_subgraph_table | 2 | 18.8 | 222.7 | 4.8 | 74.2 | 253.3 | 184 | 0 | 0 | pass
@@ -325,8 +325,8 @@ proven, the routed netlist of gna_comb_array was not proven (its synthesized net
 netlist is proven (2,218 s) but it has no new layout, and gna_gather and
 gna_simd_core have neither a new layout nor a new proof. The longest other
 proofs took 209 and 215 s (the subgraph fetch). The units changed in this
-release are proven in 14 and 12 s (gna_cmd, synthesized and routed), 16 and
-18 s (gna_comb_out) and 16 and 8 s (gna_subgraph_cmd).
+release are proven in 3 and 3 s (gna_cmd, synthesized and routed) and 3 and
+3 s (gna_subgraph_cmd), and gna_comb_out of release 1.4 in 16 and 18 s.
 
 ``make eqcheck-glue`` proves the top modules of gna_simd, gna_comb and gna_top
 equal to their RTL with their modules as black boxes compared at their pins,
@@ -344,7 +344,7 @@ out of time before, was not run again.
 and behavioural models of the macros, and checks that every control output is
 known in every cycle after reset. On the netlist of this release it passes,
 with 2,746 cycles checked after reset and none with an unknown output, in
-370 s.
+270 s.
 
 Subgraph engine
 ---------------
@@ -383,7 +383,7 @@ SYNTH_TOPS=<unit>``), and the whole top with its units kept apart.
    :delim: |
 
    Unit | Estimate slack (ps)
-   gna_subgraph_cmd | +7
+   gna_subgraph_cmd | +27
    gna_subgraph_walk | +25
    gna_subgraph_fetch | +3
    gna_subgraph_table | +164
@@ -393,10 +393,12 @@ These estimates are under the port budgets of this release, from the
 synthesis of each unit for its layout. The walk keeps one group that fails
 unrepaired, from its read port's ready into its request queue (9.8 ps behind
 503 ps of slow nets). Synthesized whole (``make synth
-SYNTH_TOPS=gna_subgraph_top``), the engine has 155,457 cells and 39,745
-registers and meets the clock in the estimate by 2 ps. Its one group that fails
-unrepaired runs in the fetch from its side buffer's read pointer into its vertex
-register (53.6 ps behind 207.1 ps of slow nets).
+SYNTH_TOPS=gna_subgraph_top``), the engine has 155,035 cells and 39,745
+registers and meets the clock in the estimate by 0.3 ps. Three groups fail
+unrepaired, each by less than the delay of its slow nets: in the memory
+interface from m_axi_wready_i into the write buffer's room count and issue
+pointer (140.5 and 91.6 ps behind 283.3 ps), and in the fetch from its plan
+stage's position into its pending flags (87.5 ps behind 805.6 ps).
 The five units' layouts are in the layout table above. ``make eqcheck`` proves
 the synthesized and routed netlists of all five equal to the RTL, the longest
 in 215 s (the routed gna_subgraph_fetch of its first layout) and 73 s for the

@@ -60,6 +60,10 @@ Testbench
   from two cycles before it, since events in that window may or may not be
   counted. A case can demand that no read beat fell in the window and one fell
   right after it, which makes the check exact;
+* a check, on in every case, that fails a read of STATUS with ERROR set, or a
+  nonzero read of an error register, while a read or write burst is open at
+  the ports in its setup or access cycle, and a STATUS read with BUSY and
+  ERROR both set;
 * a cycle watchdog that ends a hung run as a failure.
 
 The interrupt monitor takes the first read after a job has ended as the fetch
@@ -370,6 +374,13 @@ alone, so the case fails on any other problem.
        waits for weights in the middle of a vertex group),
        ``weights_stop_mark`` (an abort while the array waits for the first row
        of a column block, with the previous block's mark in flight)
+   * - Error registers during the drain of a failed job
+     - ``ctrl_error_shown_after_drain`` (STATUS, ERR_CODE, RING_HEAD and
+       IRQ_STATUS read back to back from a row-pointer SLVERR at read latency
+       150 to 200 until the block is idle, none showing the error or an
+       advanced head while a burst is open), ``ctrl_clear_error_when_shown``
+       (CLEAR_ERROR in the transfer right after STATUS first shows the error,
+       and the next job run in full)
    * - Pass start, stop and abort timing
      - ``ctrl_abort_fetch``, ``ctrl_abort_pass``, ``ctrl_abort_combine_first``,
        ``ctrl_abort_after_error``, ``ctrl_enable_abort``
@@ -662,7 +673,8 @@ list in ``dv/tests/cases/subgraph/``. The bench compares the whole memory
 image, bytes past each array's end and capacity included, checks that no byte
 outside the output arrays is written and no beat twice, counts LOOKUPS, read
 bytes and WR_BYTES at the ports against the counters, and reports the
-limit-use figure and both of its parts. Every case starts from a random state
+limit-use figure and both of its parts. It has the same check as the GNN engine's
+bench on reads of STATUS and the error registers while a burst is open. Every case starts from a random state
 of the block, so the table's sweep starts from random RAM contents. See
 ``dv/tb_subgraph/README.rst``.
 
@@ -689,6 +701,12 @@ of the block, so the table's sweep starts from random RAM contents. See
        ``sg_invalid_fields`` (every rule), ``sg_capacity_vertex`` (reached
        exactly and exceeded by one), ``sg_capacity_edge``, ``sg_stash`` (a full
        stash from keys that the hashes send to full buckets)
+   * - Error registers during the drain of a failed batch
+     - ``sg_err_drain_reads`` (DECERR on the 40th read beat of a 2-hop batch
+       of 30 seeds at read latency 150 to 200, then STATUS, ERR_CODE,
+       RING_HEAD and IRQ_STATUS read back to back until the block is idle),
+       ``sg_err_clear_on_error`` (CLEAR_ERROR in the transfer right after
+       STATUS first shows the error, and the next batch run in full)
    * - Abort, reset, epochs
      - ``sg_abort``, ``sg_reset_traffic``, ``sg_back_to_back_shared``,
        ``sg_epochs`` (an epoch wrap after a reset, from random RAM contents)

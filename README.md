@@ -9,10 +9,11 @@ drives it through APB4 registers and a descriptor ring in memory, and all memory
 traffic goes through one 512-bit AXI4 manager with 40-bit addresses. The block
 runs on one clock, 450 MHz in ASAP7.
 
-This is release 1.4 of the block. Every feature of the specification is in and
-tested, and no data corruption or hang is known. A tile now counts as written
-only once every row and bitmap burst of it has been answered with OKAY, and a
-register read right after a CLEAR_COUNTERS write returns zero in both blocks.
+This is release 1.5 of the block. Every feature of the specification is in and
+tested, and no data corruption or hang is known. In both blocks, STATUS.ERROR
+and the error registers read clear until a failed job or batch has drained and
+its status record is written, so a CLEAR_ERROR written once the error is seen
+always resumes the ring.
 The units' port budgets add up to one period (see
 [Synthesis and layout](#synthesis-and-layout)), and not every unit has been
 laid out again under them (see the known issues). The
@@ -124,8 +125,8 @@ manager and one clock at 450 MHz. Its specification is
 | Mini-batch layers against the full graph | bit-exact | equal in all 7 system cases (1 to 3 hops, sum, mean and max, both job orders, fanouts 25 and 10) | `make test-all`, `sys_*` |
 
 Each unit synthesizes alone at 450 MHz in the estimate under the port budgets
-(walk +25, fetch +3, command unit +7, table +164, write unit +21 ps), and the
-whole engine by 2 ps. The five units are laid out at both corners with no
+(walk +25, fetch +3, command unit +27, table +164, write unit +21 ps), and the
+whole engine by 0.3 ps. The five units are laid out at both corners with no
 violation and proven equal to the RTL (`make pnr` and `make eqcheck` with `PNR_UNITS` and
 `EQ_UNITS` set to the subgraph units), the table, the write unit and the fetch
 at a second attempt with a larger hold margin. `make coverage-subgraph`
@@ -214,7 +215,7 @@ again (see the known issues). `make eqcheck` proves the synthesized and routed
 netlists of these layouts equal to the RTL, but gna_comb_skew, gna_comb_wbuf
 and the routed gna_comb_array. The glue of the large units and of the top is proven as
 synthesized (`make eqcheck-glue`) and is not laid out. The whole top meets the
-clock in the synthesis estimate by 66 ps, and `make gl` passes on its netlist.
+clock in the synthesis estimate by 87 ps, and `make gl` passes on its netlist.
 
 ## Known issues
 
@@ -238,18 +239,13 @@ clock in the synthesis estimate by 66 ps, and `make gl` passes on its netlist.
   synthesized netlist is), nor are gna_comb_skew and gna_comb_wbuf.
 - The AND and OR gates of gna_simd's glue on the drain valid and acknowledge
   sit outside every layout unit, so no port budget covers them.
-- Both command units set STATUS.ERROR and the error registers as soon as they
-  take the first error, three cycles after an ABORT write and at once for a
-  memory error, while the job still drains with STATUS.BUSY set. The interface
-  specification sets them once every outstanding read and write has completed.
-  This was found by reading the RTL, and no case checks that cycle.
 - The subgraph engine's status record counts the edges and local IDs reached
   when a batch stops, including entries never written, as the specification
   allows for a failed batch.
-- The whole top meets the synthesis estimate, but six of its groups miss
+- The whole top meets the synthesis estimate, but four of its groups miss
   unrepaired on logic alone, all in gna_simd_final, from the requantization
   lanes' rounding, quotient and bias registers into the ABC data and skid
-  registers, by up to 88.3 ps. Such groups change from run to run with small
+  registers, by up to 72.8 ps. Such groups change from run to run with small
   changes elsewhere (release 1.2 had one of 12.2 ps). The mean multiply of
   gna_simd, with a copy of the reciprocal in each lane, still misses unrepaired within the delay of its nets over the slew
   limit. Synthesized alone, gna_simd_final meets the estimate by 1 ps, and its
@@ -257,7 +253,9 @@ clock in the synthesis estimate by 66 ps, and `make gl` passes on its netlist.
   data and the skid register and by up to 217 ps in the reciprocal multiply.
   gna_mem's unrepaired timing misses by 258 ps from m_axi_wready_i into the
   write buffer's pointers, behind 478 ps of slow nets, where a skid buffer on W
-  would cut the path.
+  would cut the path. The same port misses by 140.5 ps in the whole subgraph
+  engine's synthesis, behind 283.3 ps of slow nets, and the fetch there by
+  87.5 ps from its plan stage into its pending flags, behind 805.6 ps.
 - The command unit holds the subgraph engine's stop from a batch's first error
   until the next batch starts, and the gates of the memory interface, the
   walk, the fetch, the table and the write unit take the stop as an enable, so
