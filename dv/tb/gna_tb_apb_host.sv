@@ -23,7 +23,19 @@ module gna_tb_apb_host
   // Access phases allowed before the host gives up
   localparam int unsigned ReadyLimit = 16;
 
+  // Phase that the tasks ask for
+  bit select;
+  bit enable;
+  bit write_phase;
+  logic [ApbAddrWidth-1:0] address;
+  logic [ApbDataWidth-1:0] write_data;
+
   initial begin
+    select = 1'b0;
+    enable = 1'b0;
+    write_phase = 1'b0;
+    address = '0;
+    write_data = '0;
     psel_o = 1'b0;
     penable_o = 1'b0;
     pwrite_o = 1'b0;
@@ -31,6 +43,19 @@ module gna_tb_apb_host
     pwdata_o = '0;
     pstrb_o = '0;
     pprot_o = '0;
+  end
+
+  // Drive the bus from one process at each falling edge, so that a transfer that starts at
+  // the rising edge where another ends takes the bus. Assignments of both at that rising edge
+  // would not keep their order in Verilator when they come from the same task.
+  always @(negedge clk_i) begin
+    psel_o <= select;
+    penable_o <= enable;
+    pwrite_o <= write_phase;
+    paddr_o <= address;
+    pwdata_o <= write_data;
+    pstrb_o <= write_phase ? 4'hF : 4'h0;
+    pprot_o <= 3'b000;
   end
 
   // Register offsets of the block
@@ -49,19 +74,17 @@ module gna_tb_apb_host
     string kind;
     kind = write ? "write" : "read";
 
-    // Drive the setup phase
+    // Ask for the setup phase
     if (!at_edge) @(posedge clk_i);
-    psel_o <= 1'b1;
-    penable_o <= 1'b0;
-    pwrite_o <= write;
-    paddr_o <= offset;
-    pwdata_o <= write ? wdata : '0;
-    pstrb_o <= write ? 4'hF : 4'h0;
-    pprot_o <= 3'b000;
+    select = 1'b1;
+    enable = 1'b0;
+    write_phase = write;
+    address = offset;
+    write_data = write ? wdata : '0;
 
     // Hold the access phase until pready
     @(posedge clk_i);
-    penable_o <= 1'b1;
+    enable = 1'b1;
     waits = 0;
     do begin
       @(posedge clk_i);
@@ -75,8 +98,8 @@ module gna_tb_apb_host
     else if (!write && !listed(offset) && rdata !== '0)
       tb_error($sformatf("APB read 0x%03h of an unlisted offset returned 0x%08h", offset, rdata));
 
-    psel_o <= 1'b0;
-    penable_o <= 1'b0;
+    select = 1'b0;
+    enable = 1'b0;
   endtask
 
   task automatic write(input logic [ApbAddrWidth-1:0] offset, input logic [ApbDataWidth-1:0] data);
