@@ -263,6 +263,45 @@ module gna_tb;
       .reads_checked_o(irq_reads_checked)
   );
 
+  // Error register reads against the bursts open at the ports
+  longint reads_open_now;
+  longint writes_open_now;
+  longint setup_reads_open;
+  longint setup_writes_open;
+  int unsigned error_reads;
+  int unsigned error_reads_shown;
+  int unsigned error_reads_open;
+
+  gna_tb_error_watch u_error_watch (
+      .clk_i              (clk),
+      .rst_ni             (rst_ni),
+      .psel_i             (psel),
+      .penable_i          (penable),
+      .pwrite_i           (pwrite),
+      .paddr_i            (paddr),
+      .pready_i           (pready),
+      .prdata_i           (prdata),
+      .arvalid_i          (arvalid),
+      .arready_i          (arready),
+      .rlast_i            (rlast),
+      .rvalid_i           (rvalid),
+      .rready_i           (rready),
+      .awvalid_i          (awvalid),
+      .awready_i          (awready),
+      .wlast_i            (wlast),
+      .wvalid_i           (wvalid),
+      .wready_i           (wready),
+      .bvalid_i           (bvalid),
+      .bready_i           (bready),
+      .reads_open_o       (reads_open_now),
+      .writes_open_o      (writes_open_now),
+      .setup_reads_open_o (setup_reads_open),
+      .setup_writes_open_o(setup_writes_open),
+      .watched_reads_o    (error_reads),
+      .shown_reads_o      (error_reads_shown),
+      .open_reads_o       (error_reads_open)
+  );
+
   // Setup phases that directly follow an access phase, for the back-to-back transfers
   logic apb_access_q;
   bit apb_setup_follows;
@@ -886,126 +925,26 @@ module gna_tb;
                trigger_cycle, access_cycle, offset);
   endtask
 
-  // Bursts open at the ports in the current cycle. A read burst is open from the cycle its
-  // address is accepted until the cycle before its last beat is transferred. A write burst is
-  // open from the cycle its address or its first beat is accepted, whichever comes first,
-  // until the cycle before its response is transferred.
+  // Registers of the drain steps
   localparam logic [ApbAddrWidth-1:0] StatusOffset = 12'h008;
   localparam logic [ApbAddrWidth-1:0] IrqStatusOffset = 12'h00C;
   localparam logic [ApbAddrWidth-1:0] RingHeadOffset = 12'h020;
   localparam logic [ApbAddrWidth-1:0] ErrCodeOffset = 12'h028;
-  localparam logic [ApbAddrWidth-1:0] ErrIndexOffset = 12'h034;
   localparam int unsigned StatusBusyBit = 0;
   localparam int unsigned StatusErrorBit = 1;
   localparam int unsigned IrqErrorBit = 1;
   localparam logic [ApbDataWidth-1:0] CtrlEnableClearError = 32'h5;
   localparam int unsigned DrainRegisters = 4;
-  longint read_starts;
-  longint read_ends;
-  longint write_addresses;
-  longint write_firsts;
-  longint write_ends;
-  logic write_inside;
-  logic read_start_now;
-  logic read_end_now;
-  logic write_address_now;
-  logic write_first_now;
-  logic write_end_now;
-  longint reads_open_now;
-  longint writes_open_now;
-  longint setup_reads_open;
-  longint setup_writes_open;
-  longint setup_cycle;
 
-  initial begin
-    read_starts = 0;
-    read_ends = 0;
-    write_addresses = 0;
-    write_firsts = 0;
-    write_ends = 0;
-    write_inside = 1'b0;
-    setup_reads_open = 0;
-    setup_writes_open = 0;
-    setup_cycle = 0;
-  end
-
-  assign read_start_now = arvalid === 1'b1 && arready === 1'b1;
-  assign read_end_now = rvalid === 1'b1 && rready === 1'b1 && rlast === 1'b1;
-  assign write_address_now = awvalid === 1'b1 && awready === 1'b1;
-  assign write_first_now = wvalid === 1'b1 && wready === 1'b1 && !write_inside;
-  assign write_end_now = bvalid === 1'b1 && bready === 1'b1;
-  assign reads_open_now = read_starts + longint'(read_start_now) - read_ends -
-      longint'(read_end_now);
-  assign writes_open_now = ((write_addresses + longint'(write_address_now) >
-                             write_firsts + longint'(write_first_now)) ?
-                            write_addresses + longint'(write_address_now) :
-                            write_firsts + longint'(write_first_now)) -
-      write_ends - longint'(write_end_now);
-
-  // Count the bursts, all abandoned in reset
-  always @(posedge clk) begin
-    if (rst_ni !== 1'b1) begin
-      read_starts <= 0;
-      read_ends <= 0;
-      write_addresses <= 0;
-      write_firsts <= 0;
-      write_ends <= 0;
-      write_inside <= 1'b0;
-    end else begin
-      read_starts <= read_starts + longint'(read_start_now);
-      read_ends <= read_ends + longint'(read_end_now);
-      write_addresses <= write_addresses + longint'(write_address_now);
-      write_firsts <= write_firsts + longint'(write_first_now);
-      write_ends <= write_ends + longint'(write_end_now);
-      if (wvalid === 1'b1 && wready === 1'b1) write_inside <= wlast !== 1'b1;
-    end
-  end
-
-  // Register name of a checked offset
   function automatic string register_name(logic [ApbAddrWidth-1:0] offset);
     case (offset)
       StatusOffset: return "STATUS";
       IrqStatusOffset: return "IRQ_STATUS";
       RingHeadOffset: return "RING_HEAD";
       ErrCodeOffset: return "ERR_CODE";
-      12'h02C: return "ERR_ADDR_LO";
-      12'h030: return "ERR_ADDR_HI";
-      ErrIndexOffset: return "ERR_INDEX";
-      default: return "";
+      default: return $sformatf("0x%03h", offset);
     endcase
   endfunction
-
-  // Whether a read of STATUS or an error register shows an error
-  function automatic bit error_shown(logic [ApbAddrWidth-1:0] offset,
-                                     logic [ApbDataWidth-1:0] data);
-    if (offset == StatusOffset) return data[StatusErrorBit] === 1'b1;
-    if (offset >= ErrCodeOffset && offset <= ErrIndexOffset) return data !== '0;
-    return 1'b0;
-  endfunction
-
-  // Fail every read of STATUS or an error register that shows an error while a burst is open
-  // in its setup or access cycle, and every STATUS read with BUSY and ERROR both set. The
-  // block shows an error only once the failed job has drained and its status record is
-  // answered, and a halted ring is not busy.
-  always @(posedge clk) begin
-    if (rst_ni === 1'b1 && psel === 1'b1 && penable !== 1'b1) begin
-      setup_reads_open <= reads_open_now;
-      setup_writes_open <= writes_open_now;
-      setup_cycle <= longint'(cycles);
-    end
-    if (rst_ni === 1'b1 && psel === 1'b1 && penable === 1'b1 && pready === 1'b1 &&
-        pwrite !== 1'b1 && error_shown(paddr, prdata)) begin
-      if (setup_reads_open != 0 || setup_writes_open != 0 || reads_open_now != 0 ||
-          writes_open_now != 0)
-        tb_error($sformatf({"%s reads 0x%08h at cycle %0d with %0d reads and %0d writes open, ",
-                            "and %0d reads and %0d writes in its setup phase at cycle %0d"},
-                           register_name(paddr), prdata, cycles, reads_open_now,
-                           writes_open_now, setup_reads_open, setup_writes_open, setup_cycle));
-      if (paddr == StatusOffset && prdata[StatusBusyBit] === 1'b1)
-        tb_error($sformatf("STATUS reads 0x%08h at cycle %0d with BUSY and ERROR both set",
-                           prdata, cycles));
-    end
-  end
 
   // Read STATUS, ERR_CODE, RING_HEAD and IRQ_STATUS in turn, back to back, from the cycle
   // after a job's first error event until STATUS reads BUSY clear. Every read with a burst open
@@ -1057,7 +996,9 @@ module gna_tb;
                                 "open, %0d and %0d in the setup phase"}, register_name(offset),
                                data, cycles, reads_open_now, writes_open_now, setup_reads_open,
                                setup_writes_open));
-      if (first_shown == 0 && error_shown(offset, data)) first_shown = cycles;
+      if (first_shown == 0 && ((offset == StatusOffset && data[StatusErrorBit] === 1'b1) ||
+                               (offset == ErrCodeOffset && data !== '0)))
+        first_shown = cycles;
       if (offset == StatusOffset) idle = data[StatusBusyBit] !== 1'b1;
       if (!open) continue;
       open_reads++;
@@ -1758,6 +1699,9 @@ module gna_tb;
                  client_over);
       $display("TB interrupt sets predicted %0d DONE and %0d ERROR, %0d IRQ_STATUS reads checked",
                irq_done_sets, irq_error_sets, irq_reads_checked);
+      $display("%s", $sformatf({"TB %0d reads of STATUS and the error registers, %0d showing ",
+                                "an error, %0d with bursts open"}, error_reads, error_reads_shown,
+                               error_reads_open));
       $display("TB interrupts seen %0d, errors %0d", irq_rises, error_count);
       tb_finish();
     end

@@ -354,6 +354,45 @@ module gna_subgraph_tb;
       .reads_checked_o(irq_reads_checked)
   );
 
+  // Error register reads against the bursts open at the ports
+  longint reads_open_now;
+  longint writes_open_now;
+  longint setup_reads_open;
+  longint setup_writes_open;
+  int unsigned error_reads;
+  int unsigned error_reads_shown;
+  int unsigned error_reads_open;
+
+  gna_tb_error_watch u_error_watch (
+      .clk_i              (clk),
+      .rst_ni             (rst_ni),
+      .psel_i             (psel),
+      .penable_i          (penable),
+      .pwrite_i           (pwrite),
+      .paddr_i            (paddr),
+      .pready_i           (pready),
+      .prdata_i           (prdata),
+      .arvalid_i          (arvalid),
+      .arready_i          (arready),
+      .rlast_i            (rlast),
+      .rvalid_i           (rvalid),
+      .rready_i           (rready),
+      .awvalid_i          (awvalid),
+      .awready_i          (awready),
+      .wlast_i            (wlast),
+      .wvalid_i           (wvalid),
+      .wready_i           (wready),
+      .bvalid_i           (bvalid),
+      .bready_i           (bready),
+      .reads_open_o       (reads_open_now),
+      .writes_open_o      (writes_open_now),
+      .setup_reads_open_o (setup_reads_open),
+      .setup_writes_open_o(setup_writes_open),
+      .watched_reads_o    (error_reads),
+      .shown_reads_o      (error_reads_shown),
+      .open_reads_o       (error_reads_open)
+  );
+
   // Cycle count and watchdog
   longint unsigned cycles;
   longint unsigned max_cycles;
@@ -988,24 +1027,6 @@ module gna_subgraph_tb;
     end
   end
 
-  // Bursts open at the ports against reads of STATUS and the error registers. A read that
-  // shows an error fails when a read burst (address taken, last beat not yet) or a write
-  // burst (address or first beat taken, response not yet) is open after its setup or its
-  // access cycle. A burst that closes in the setup cycle itself no longer counts.
-  longint unsigned read_bursts_taken;
-  longint unsigned read_bursts_ended;
-  longint unsigned write_addresses_seen;
-  longint unsigned write_data_bursts;
-  longint unsigned write_bursts_answered;
-  bit write_data_open;
-  longint unsigned reads_open_now;
-  longint unsigned writes_open_now;
-  longint unsigned reads_open_read;
-  longint unsigned writes_open_read;
-  int unsigned error_reads;
-  int unsigned error_reads_shown;
-  int unsigned error_reads_open;
-
   // Reads of a batch's drain, from its first error response to its status record's response
   bit drain_armed;
   bit drain_started;
@@ -1020,17 +1041,7 @@ module gna_subgraph_tb;
   int unsigned drain_reads_checked;
   int unsigned drain_reads_open;
 
-  initial begin
-    drain_armed = 1'b0;
-    error_reads = 0;
-    error_reads_shown = 0;
-    error_reads_open = 0;
-  end
-
-  function automatic bit watched_register(logic [ApbAddrWidth-1:0] offset);
-    return offset == StatusOffset || offset == ErrCodeOffset || offset == ErrAddrLowOffset ||
-        offset == ErrAddrHighOffset || offset == ErrIndexOffset;
-  endfunction
+  initial drain_armed = 1'b0;
 
   function automatic string register_name(logic [ApbAddrWidth-1:0] offset);
     case (offset)
@@ -1038,9 +1049,6 @@ module gna_subgraph_tb;
       IrqStatusOffset: return "IRQ_STATUS";
       RingHeadOffset: return "RING_HEAD";
       ErrCodeOffset: return "ERR_CODE";
-      ErrAddrLowOffset: return "ERR_ADDR_LO";
-      ErrAddrHighOffset: return "ERR_ADDR_HI";
-      ErrIndexOffset: return "ERR_INDEX";
       default: return $sformatf("0x%03h", offset);
     endcase
   endfunction
@@ -1060,41 +1068,18 @@ module gna_subgraph_tb;
     return "";
   endfunction
 
-  // The counts change in place within the cycle, so the blocking updates are meant.
+  // The drain state changes in place within the cycle, so the blocking updates are meant.
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
     if (rst_ni !== 1'b1) begin
-      read_bursts_taken = 0;
-      read_bursts_ended = 0;
-      write_addresses_seen = 0;
-      write_data_bursts = 0;
-      write_bursts_answered = 0;
-      write_data_open = 1'b0;
-      reads_open_now = 0;
-      writes_open_now = 0;
-      reads_open_read = 0;
-      writes_open_read = 0;
       drain_armed = 1'b0;
     end else begin
       bit register_read;
-      bit shown;
       bit draining;
       string early;
 
-      // Bursts open once this cycle's handshakes have taken effect
-      if (read_address) read_bursts_taken++;
-      if (read_beat && rlast === 1'b1) read_bursts_ended++;
-      if (write_address) write_addresses_seen++;
-      if (write_beat) begin
-        if (!write_data_open) write_data_bursts++;
-        write_data_open = wlast !== 1'b1;
-      end
-      if (write_response) write_bursts_answered++;
-      reads_open_now = read_bursts_taken - read_bursts_ended;
-      writes_open_now = (write_addresses_seen > write_data_bursts ? write_addresses_seen :
-                         write_data_bursts) - write_bursts_answered;
-
-      // The drain of the armed batch
+      // The drain of the armed batch, closed by the status record's response once no write
+      // is left open after this cycle
       if (drain_armed && !drain_started &&
           ((read_beat && rresp[1] === 1'b1) || (write_response && bresp[1] === 1'b1))) begin
         drain_started = 1'b1;
@@ -1110,29 +1095,8 @@ module gna_subgraph_tb;
 
       // Setup phase, then the access phase that completes the read
       register_read = psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && pwrite === 1'b0;
-      if (psel === 1'b1 && penable !== 1'b1) begin
-        reads_open_read = reads_open_now;
-        writes_open_read = writes_open_now;
-        drain_read_inside = draining;
-      end else if (psel === 1'b1) begin
-        if (reads_open_now > reads_open_read) reads_open_read = reads_open_now;
-        if (writes_open_now > writes_open_read) writes_open_read = writes_open_now;
-        drain_read_inside = drain_read_inside || draining;
-      end
-
-      if (register_read && watched_register(paddr)) begin
-        error_reads++;
-        shown = paddr == StatusOffset ? prdata[ErrorBit] !== 1'b0 : prdata !== '0;
-        if (shown) error_reads_shown++;
-        if (reads_open_read != 0 || writes_open_read != 0) error_reads_open++;
-        if (shown && (reads_open_read != 0 || writes_open_read != 0))
-          tb_error($sformatf("%s read 0x%08h at cycle %0d with %0d read and %0d write bursts open",
-                             register_name(paddr), prdata, cycles, reads_open_read,
-                             writes_open_read));
-        if (paddr == StatusOffset && prdata[BusyBit] === 1'b1 && prdata[ErrorBit] === 1'b1)
-          tb_error($sformatf("STATUS read 0x%08h at cycle %0d with BUSY and ERROR both set", prdata,
-                             cycles));
-      end
+      if (psel === 1'b1 && penable !== 1'b1) drain_read_inside = draining;
+      else if (psel === 1'b1) drain_read_inside = drain_read_inside || draining;
 
       // Every register of the rotation while the armed batch drains
       if (register_read && drain_armed) begin
@@ -1141,13 +1105,16 @@ module gna_subgraph_tb;
           drain_first_error_shown = cycles;
         if (drain_read_inside) begin
           drain_reads_checked++;
-          if (reads_open_read != 0 || writes_open_read != 0) drain_reads_open++;
+          if (reads_open_now != 0 || writes_open_now != 0 || setup_reads_open != 0 ||
+              setup_writes_open != 0)
+            drain_reads_open++;
           early = early_end(paddr, prdata, drain_head);
           if (early != "")
             tb_error($sformatf(
-                     "%s read 0x%08h at cycle %0d, %s, before the drain ended (%0d read and %0d write bursts open%s)",
-                     register_name(paddr), prdata, cycles, early, reads_open_read,
-                     writes_open_read, drain_record_issued ? "" : ", no status record yet"));
+                     "%s read 0x%08h at cycle %0d, %s, before the drain ended (%0d read and %0d write bursts open, %0d and %0d in its setup phase%s)",
+                     register_name(paddr), prdata, cycles, early, reads_open_now,
+                     writes_open_now, setup_reads_open, setup_writes_open,
+                     drain_record_issued ? "" : ", no status record yet"));
         end
       end
     end
