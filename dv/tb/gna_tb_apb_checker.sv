@@ -59,6 +59,10 @@ module gna_tb_apb_checker
   assert property (access && !pready_i && !pwrite_i |=> $stable(prdata_i) || pready_i)
   else tb_error("APB prdata changed during a stretched access phase");
 
+  // Host raises PENABLE only inside a transfer
+  assert property (operating && penable_i |-> psel_i)
+  else tb_error("APB penable high without psel");
+
   // Host follows setup with access and holds its fields
   assert property (operating && psel_i && !penable_i |=> psel_i && penable_i && $stable(request))
   else tb_error("APB host broke the setup to access sequence");
