@@ -23,7 +23,7 @@ module gna_cmd_error
     // The job or batch holds the ring
     input  logic         busy_i,
     output logic         abort_pending_o,
-    // The kept error, for the status record
+    // The kept error, for the status record and the ring
     output logic         valid_o,
     output logic  [ 3:0] code_o,
     output logic  [ 2:0] client_o,
@@ -88,10 +88,9 @@ module gna_cmd_error
     end
   end
 
-  // The error is taken in its cycle, but the host sees it only after the drain
-  // list has run: every read and write complete, the status record written and
-  // the ring halted. A halted ring holds the error until it is cleared, and
-  // no job or batch starts meanwhile.
+  // Show the error to the host only once the job or batch has ended, with every
+  // read and write complete, the status record written and the ring halted. The
+  // halted ring starts nothing until the error is cleared, so it stays shown.
   assign shown_o = valid_q && !busy_i;
 
   assign abort_pending_o = abort_pending && !valid_q;

@@ -288,6 +288,11 @@ clock in the synthesis estimate by 87 ps, and `make gl` passes on its netlist.
 - The weight loader keeps at most 16 requests of up to 16 beats in flight,
   scale and bias reads included, so a weight read quota above 16 gains nothing,
   and a quota below 16 slows the stream below the budget.
+- The testbenches' check on reads of STATUS and the error registers counts a
+  burst as open until its last handshake, and the block takes read data in the
+  setup cycle. An error register that showed the error in the cycle of the
+  drain's last handshake would therefore pass the check, while STATUS would
+  still fail it with BUSY and ERROR both set. This was found by reasoning.
 - The interrupt monitor allows the 8 cycles that the specification gives for
   a set of IRQ_STATUS. A failed descriptor fetch sets ERROR 7 cycles after its
   last beat, one cycle inside that bound.
