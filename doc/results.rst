@@ -344,7 +344,7 @@ out of time before, was not run again.
 and behavioural models of the macros, and checks that every control output is
 known in every cycle after reset. On the netlist of this release it passes,
 with 2,746 cycles checked after reset and none with an unknown output, in
-270 s.
+263 s.
 
 Subgraph engine
 ---------------
