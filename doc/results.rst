@@ -408,10 +408,10 @@ Verification
 ------------
 
 On this release's design, ``make coverage`` measures 99.8% of gna_top's lines
-(4,021 of 4,028) and 99.3% of its branches (1,367 of 1,376) over its 146 cases,
+(4,021 of 4,028) and 99.3% of its branches (1,375 of 1,384) over its 148 cases,
 every case from a random initial state, with 49 of the 55 testbench cover bins
 hit, and ``make coverage-subgraph`` measures 99.0% of the subgraph engine's
-lines (2,110 of 2,131) and 98.6% of its branches (728 of 738) over its 42 cases
+lines (2,110 of 2,131) and 98.7% of its branches (736 of 746) over its 44 cases
 but the three performance cases. Both targets also fail on a failing case.
 ``make formal`` proves the buffer
 coordinator, the split slot table and the read ID pool at small sizes, the

@@ -455,7 +455,7 @@ a seed derived from its name and printed with it) and reports line and branch
 coverage per unit, without the testbench and checker files.
 ``dv/coverage/exclusions.txt`` lists each excluded point with its reason. The
 target is 90% of lines and branches, and the last run measured 99.8% of lines
-(3,781 of 3,787) and 99.4% of branches (1,290 of 1,298), with 12 points
+(4,021 of 4,028) and 99.3% of branches (1,375 of 1,384), with 12 points
 excluded by 9 rules. Of the testbench's 55 cover points and bins, 49 were hit. The six
 missed ones are the multi-beat write bursts and EXOKAY responses described
 above.

@@ -130,7 +130,7 @@ whole engine by 0.3 ps. The five units are laid out at both corners with no
 violation and proven equal to the RTL (`make pnr` and `make eqcheck` with `PNR_UNITS` and
 `EQ_UNITS` set to the subgraph units), the table, the write unit and the fetch
 at a second attempt with a larger hold margin. `make coverage-subgraph`
-measures 99.0% of the block's lines and 98.6% of its branches over its cases.
+measures 99.0% of the block's lines and 98.7% of its branches over its cases.
 
 ## Repository
 
