@@ -59,8 +59,8 @@ utilization_gna_subgraph_cmd = 50
 # described below. Each comment names the run that gave the figure, either the
 # clock-tree stage of make pnr PNR_TARGET=cts at 0 or a full layout at the
 # figure named. The routed tree of a full layout came out up to 41 ps shorter
-# than the clock-tree stage showed, so a figure from that stage can exceed the
-# least delay of the layout.
+# than the clock-tree stage showed, so the tree's root is delayed where it
+# falls short (CLOCK_ROOT_MARGIN below).
 
 # Layout at 221, 209.9 ps
 clock_latency_gna_comb_array = 209
@@ -140,8 +140,9 @@ hold_margin_gna_subgraph_fetch = 40
 # clock pins over WC and BC (at BC in every unit) of the run named above it,
 # rounded down, or a share of it. The tree moves with the figure by up to
 # 25 ps, so a figure from the clock-tree stage of make pnr PNR_TARGET=cts at 0,
-# or from an earlier layout, can exceed the least delay of the next layout,
-# which check_reports.py fails.
+# or from an earlier layout, can exceed the least delay of the next layout.
+# The layout then delays the tree's root (CLOCK_ROOT_MARGIN below), and
+# check_reports.py fails a figure still above the delay.
 
 # 0.85 of the clock-tree stage at 0, 74.9 ps
 clock_latency_gna_cmd = 63
@@ -197,6 +198,18 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # unit's hold_margin_ figure, since detailed routing moves hold by a few ps and
 # no repair follows it.
 export HOLD_SLACK_MARGIN = $(or $(hold_margin_$(PNR_UNIT)),10)
+
+# The tree of a unit is lengthened at its root, after the clock tree and after
+# global routing, until its least insertion delay exceeds the clock latency
+# figure by 10 ps and a tenth of the figure, because the release check fails a
+# figure above the delay. Detailed routing shortened the tree after global
+# routing by 2.5 ps in gna_simd_requant, 5.1 ps in gna_cmd and 17.6 ps in
+# gna_simd_core. A lengthened tree captures inputs and launches outputs that
+# much and up to one buffer later than the figure, as does any tree above it.
+export CLOCK_ROOT_MARGIN = 10
+export CLOCK_ROOT_MARGIN_SHARE = 0.1
+export CLOCK_ROOT_BUF_CELL = BUFx4_ASAP7_75t_R
+export CLOCK_ROOT_MAX_BUFFERS = 12
 export POST_CTS_TCL = $(PNR_SCRIPTS)/hold_repair.tcl
 export POST_GLOBAL_ROUTE_TCL = $(PNR_SCRIPTS)/hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_SCRIPTS)/signoff_report.tcl
