@@ -139,7 +139,7 @@ pnr_results = $(abspath $(PNR_DIR))/results/asap7/$(1)/base
 pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
   WORK_HOME=$(abspath $(PNR_DIR)) PNR_UNIT=$(1) PNR_NETLIST=$(abspath $(SYNTH_DIR))/$(1)/$(1).v \
   PNR_SDC=$(abspath $(PNR_SDC)) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
-  "CTS_ARGS=$(PNR_CTS_ARGS)" \
+  "CTS_ARGS=$(PNR_CTS_ARGS)" GNA_WIRING_TCL=$(abspath tools/pnr_wiring.tcl) \
   -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc $(PNR_TARGET)
 PNR_CMD = test -x "$(PNR_EXE)" || { echo "pnr: $(PNR_TOOL) not found"; exit 1; }; \
   test -f $(FLOW_HOME)/Makefile || { echo "pnr: no flow in FLOW_HOME=$(FLOW_HOME)"; exit 1; }; \
