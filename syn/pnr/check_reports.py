@@ -11,6 +11,9 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 
+# Period of the core clock at the specified 450 MHz, in ps
+CLOCK_PERIOD = 2222.0
+
 
 class Miss(Exception):
     pass
@@ -41,9 +44,11 @@ def metric(metrics, name, path):
 def read_signoff(path):
     """Slack of each corner and check, clock figures and unrouted nets."""
     slack = {}
+    negative = set()
     insertion = {}
     clocks = {}
     nets = None
+    wiring = None
     for line in read_text(path).splitlines():
         if not line.strip() or line.startswith("generated-by:"):
             continue
@@ -52,6 +57,9 @@ def read_signoff(path):
         if match:
             corner, check, worst, total = match.groups()
             slack[(corner, check)] = (float(worst), float(total))
+            # A slack that rounds to zero from below still misses
+            if worst.startswith("-") or total.startswith("-"):
+                negative.add((corner, check))
             continue
         match = re.fullmatch(r"insertion (\S+) min (\S+) max (\S+)", line)
         if match:
@@ -61,6 +69,18 @@ def read_signoff(path):
         match = re.fullmatch(r"core_clock propagated ([01])", line)
         if match:
             clocks["propagated"] = match.group(1) == "1"
+            continue
+        match = re.fullmatch(r"(core_clock|port_clock) period (\S+)", line)
+        if match:
+            clocks[f"{match.group(1)} period"] = float(match.group(2))
+            continue
+        match = re.fullmatch(r"wiring faults (\d+)", line)
+        if match:
+            wiring = int(match.group(1))
+            continue
+        match = re.fullmatch(r"constraint messages (\d+)", line)
+        if match:
+            clocks["messages"] = int(match.group(1))
             continue
         match = re.fullmatch(r"port_clock source latency (\S+) configured (\S+)", line)
         if match:
@@ -84,13 +104,17 @@ def read_signoff(path):
             raise Miss(f"no clock insertion delay of corner {corner} in {path}")
         if not all(math.isfinite(value) for value in insertion[corner]):
             raise Miss(f"clock insertion delay of corner {corner} in {path} is not a number")
-    for key in ("propagated", "source"):
+    names = {"propagated": "propagation of core_clock", "core_clock period": "period of core_clock",
+             "port_clock period": "period of port_clock",
+             "messages": "count of constraint messages", "source": "port_clock latency"}
+    for key, name in names.items():
         if key not in clocks:
-            raise Miss(f"no {'propagation of core_clock' if key == 'propagated' else 'port_clock latency'}"
-                       f" in {path}")
+            raise Miss(f"no {name} in {path}")
     if nets is None:
         raise Miss(f"no count of unrouted nets in {path}")
-    return slack, insertion, clocks, nets
+    if wiring is None:
+        raise Miss(f"no count of wiring faults in {path}")
+    return slack, negative, insertion, clocks, nets, wiring
 
 
 def count_drc(path):
@@ -163,8 +187,10 @@ def check_unit(unit, args):
                        f"its report lists {listed}")
 
     def read_corners():
-        slack, insertion, clocks, nets = read_signoff(reports / "6_signoff.rpt")
+        slack, negative, insertion, clocks, nets, wiring = read_signoff(reports / "6_signoff.rpt")
         figures["slack"] = slack
+        figures["negative"] = negative
+        figures["wiring"] = wiring
         figures["insertion"] = insertion
         figures["latency"] = clocks["configured"]
         figures["clocks"] = clocks
@@ -181,13 +207,15 @@ def check_unit(unit, args):
         for corner in CORNERS:
             for check in CHECKS:
                 worst, total = figures["slack"][(corner, check)]
-                if worst < 0 or total < 0:
+                if worst < 0 or total < 0 or (corner, check) in figures["negative"]:
                     misses.append(f"{check} at {corner}: worst slack {worst:.2f} ps, "
                                   f"total negative slack {total:.2f} ps")
         if "setup_ws" in figures:
             for check in CHECKS:
                 worst = min(figures["slack"][(corner, check)][0] for corner in CORNERS)
                 overall = figures[f"{check}_ws"]
+                if overall < 0:
+                    misses.append(f"{check} worst slack of the flow's metric {overall:.2f} ps")
                 if abs(worst - overall) > args.tolerance:
                     misses.append(f"{check} worst slack of the corners ({worst:.2f} ps) "
                                   f"differs from the flow's metric ({overall:.2f} ps)")
@@ -196,6 +224,13 @@ def check_unit(unit, args):
         least = min(figures["insertion"][corner][0] for corner in CORNERS)
         if not clocks["propagated"]:
             misses.append("core_clock is not propagated at the end")
+        for clock in ("core_clock", "port_clock"):
+            period = clocks[f"{clock} period"]
+            if abs(period - CLOCK_PERIOD) > 0.005:
+                misses.append(f"{clock} period {period:.2f} ps, not {CLOCK_PERIOD:.0f} ps")
+        if clocks["messages"] > 0:
+            misses.append(f"{clocks['messages']} lines of the constraint check on ports without "
+                          f"delays and unconstrained endpoints, see the final report's log")
         if abs(clocks["source"] - clocks["configured"]) > 0.005:
             misses.append(f"port_clock source latency {clocks['source']:.2f} ps at the end, "
                           f"configured {clocks['configured']:.2f} ps")
@@ -204,6 +239,8 @@ def check_unit(unit, args):
                           f"least insertion delay of the layout, {least:.2f} ps")
     if figures.get("drc", 0) > 0:
         misses.append(f"{figures['drc']} detailed-routing DRC violations")
+    if figures.get("wiring", 0) > 0:
+        misses.append(f"{figures['wiring']} wiring faults (opens, dead ends or loops)")
     if figures.get("unrouted", 0) > 0:
         misses.append(f"{figures['unrouted']} of {figures['nets']} nets unrouted")
     if figures.get("nets") == 0:

@@ -25,7 +25,7 @@ foreach corner $::env(CORNERS) {
   foreach {check side} {setup -max hold -min} {
     set worst [worst_slack $side -corner $corner]
     set total [total_negative_slack $side -corner $corner]
-    puts $channel [format "slack %s %s worst %.2f total %.2f" $corner $check $worst $total]
+    puts $channel [format "slack %s %s worst %.4f total %.4f" $corner $check $worst $total]
   }
 }
 
@@ -35,6 +35,18 @@ foreach corner $::env(CORNERS) {
   puts $channel [format "insertion %s min %.2f max %.2f" $corner $low $high]
 }
 puts $channel "core_clock propagated [get_property [get_clocks core_clock] is_propagated]"
+foreach clock {core_clock port_clock} {
+  puts $channel [format "%s period %.2f" $clock [get_property [get_clocks $clock] period]]
+}
+
+# Count the messages of the constraint check on ports without delays,
+# unconstrained endpoints and registers without a clock
+sta::redirect_string_begin
+check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints -no_clock
+set text [sta::redirect_string_end]
+puts "Constraint check:\n$text"
+set messages [llength [lsearch -all -inline -not -exact [split [string trim $text] "\n"] ""]]
+puts $channel "constraint messages $messages"
 puts $channel "port_clock source latency $port_latency configured $::env(GNA_CLOCK_LATENCY)"
 
 # Count the signal nets with two or more pins and no wire
@@ -54,5 +66,10 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts $channel "nets $nets unrouted $unrouted"
+
+# Count opens, dead ends and loops in the wires by metal, with the check that
+# the layout tool's hook of the release check provides
+source $::env(GNA_WIRING_TCL)
+puts $channel "wiring faults [wiring_faults]"
 close $channel
 puts "Signoff figures in $report_file"
