@@ -23,7 +23,27 @@ def parse_args():
     parser = argparse.ArgumentParser(description="Prove netlists equal to the RTL, unit by unit")
     parser.add_argument("--out", required=True, help="work folder, one subfolder per unit")
     parser.add_argument("--units", nargs="+", required=True)
-    parser.add_argument("--files", required=True, help="file list of the RTL")
+    parser.add_argument(
+        "--files",
+        action="append",
+        required=True,
+        metavar="UNIT=LIST",
+        help="file list of the unit's RTL, one for each unit",
+    )
+    parser.add_argument(
+        "--module",
+        action="append",
+        default=[],
+        metavar="UNIT=MODULE",
+        help="module of the unit, if its name differs",
+    )
+    parser.add_argument(
+        "--parameter",
+        action="append",
+        default=[],
+        metavar="UNIT=NAME=VALUE",
+        help="parameter of the unit's module",
+    )
     parser.add_argument("--define", action="append", default=[])
     parser.add_argument("--libs", nargs="+", required=True, help="standard-cell Liberty files")
     parser.add_argument("--macro-libs", nargs="*", default=[], help="Liberty files of the macros")
@@ -59,10 +79,23 @@ def quoted_list(items):
     return "[" + ", ".join(f"'{item}'" for item in items) + "]"
 
 
+# Read UNIT=VALUE words of an option, one for each unit of --units at most
+def per_unit(args, option):
+    values = {}
+    for item in getattr(args, option.lstrip("-")):
+        unit, _, value = item.partition("=")
+        if not value or unit not in args.units:
+            sys.exit(f"eqcheck: expected {option} UNIT=VALUE with a unit of --units, got {item}")
+        if unit in values:
+            sys.exit(f"eqcheck: two {option} values for {unit}")
+        values[unit] = value
+    return values
+
+
 # Write the flat word-level reference of one unit
 def write_reference(args, unit, folder):
     os.makedirs(folder, exist_ok=True)
-    command = [args.synthesis, "ref", "--top", unit, "-o", os.path.join(folder, "ref.v")]
+    command = [args.synthesis, "ref", "--top", args.modules[unit], "-o", os.path.join(folder, "ref.v")]
     command += ["--findings", os.path.join(folder, "findings.txt")]
     for lib in args.libs + args.macro_libs:
         command += ["--lib", lib]
@@ -73,7 +106,9 @@ def write_reference(args, unit, folder):
         command += ["--blackbox", module]
     if unit in args.boxes:
         command.append("--boxes-by-parameters")
-    command += ["-f", args.files]
+    for parameter in args.parameters.get(unit, []):
+        command += ["-G", parameter]
+    command += ["-f", args.files[unit]]
     with open(os.path.join(folder, "ref.log"), "w") as ref_log:
         status = subprocess.run(command, stdout=ref_log, stderr=subprocess.STDOUT).returncode
     if status != 0:
@@ -127,8 +162,8 @@ def write_job(args, unit, folder):
         "input_paths:",
         "  - ['in/ref.v', 'in/ref.v.boxes']",
         "  - ['in/net.v', 'in/ref.v.boxes']",
-        f"verilog_design1_top: '{unit}'",
-        f"verilog_design2_top: '{unit}'",
+        f"verilog_design1_top: '{args.modules[unit]}'",
+        f"verilog_design2_top: '{args.modules[unit]}'",
         f"liberty_files: {quoted_list(os.path.abspath(lib) for lib in args.libs + args.macro_libs)}",
         "mode: replace",
         "golden_x: free",
@@ -202,6 +237,21 @@ def main():
         if not module or unit not in args.units:
             sys.exit(f"eqcheck: expected UNIT=MODULE with a unit of --units, got {item}")
         args.boxes.setdefault(unit, []).append(module)
+
+    # Give each unit its file list, module and parameters
+    args.files, args.modules, args.parameters = per_unit(args, "--files"), {}, {}
+    missing = [unit for unit in args.units if unit not in args.files]
+    if missing:
+        sys.exit(f"eqcheck: no --files for {' '.join(missing)}")
+    for unit, module in per_unit(args, "--module").items():
+        args.modules[unit] = module
+    for unit in args.units:
+        args.modules.setdefault(unit, unit)
+    for item in args.parameter:
+        unit, _, parameter = item.partition("=")
+        if "=" not in parameter or unit not in args.units:
+            sys.exit(f"eqcheck: expected UNIT=NAME=VALUE with a unit of --units, got {item}")
+        args.parameters.setdefault(unit, []).append(parameter)
 
     rows = []
     for unit in args.units:

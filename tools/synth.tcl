@@ -2,7 +2,7 @@
 
 # Read the settings of the command line
 array set opt {
-  units {} blackboxes {} dont_use {} defines {} lefs {} stages {}
+  units {} blackboxes {} dont_use {} defines {} parameters {} lefs {} stages {} netlist {}
   threads 1 paths 1000 endpoints 200000 memory_limit 4096 slew_limit 320
 }
 set known [concat top files sdc out libs [array names opt]]
@@ -66,7 +66,8 @@ set sources {}
 set includes {}
 set defines $opt(defines)
 read_file_list $opt(files) sources includes defines
-puts "synth: $opt(top) from [llength $sources] sources in $opt(files)"
+set parameters [expr {[llength $opt(parameters)] > 0 ? " at [join $opt(parameters) {, }]" : ""}]
+puts "synth: $opt(top)$parameters from [llength $sources] sources in $opt(files)"
 
 # Read the libraries in the order given. The first sets the time unit, so the
 # macros, whose Liberty counts in ns, must come last.
@@ -90,6 +91,9 @@ foreach dir [lsort -unique $includes] {
 }
 foreach define [lsort -unique $defines] {
   lappend read_args -define $define
+}
+foreach parameter $opt(parameters) {
+  lappend read_args -parameter $parameter
 }
 foreach module $opt(blackboxes) {
   lappend read_args -blackbox $module
@@ -121,7 +125,10 @@ if {$opt(stages) ne ""} {
 
 # Write the netlist and reports
 set out $opt(out)
-write_netlist $out/$opt(top).v
+if {$opt(netlist) eq ""} {
+  set opt(netlist) $out/$opt(top).v
+}
+write_netlist $opt(netlist)
 report_results > $out/results.txt
 report_cell_usage > $out/cells.txt
 report_memories > $out/memories.txt

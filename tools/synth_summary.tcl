@@ -20,7 +20,7 @@ if {$dir eq "" || [llength $tops] == 0} {
   error "synth_summary: expected a folder and at least one top"
 }
 
-set header [format "%-12s %9s %9s %10s %6s %10s %9s %9s %12s %9s" \
+set header [format "%-20s %9s %9s %10s %6s %10s %9s %9s %12s %9s" \
   top cells registers cell_area macros macro_area estimate wns tns failing]
 set lines [list $header]
 foreach top $tops {
@@ -55,9 +55,15 @@ foreach top $tops {
       set module_macro_area($module) [expr {$module_macro_area($module) + $cell_area}]
     }
   }
-  set whole [expr {"design hierarchy" in $modules ? "design hierarchy" : $top}]
-  if {![info exists module_cells($whole)]} {
-    error "synth_summary: no cell table of $top in $base/cells.txt"
+  # A flat netlist's table is named by its module, which may differ from the top's folder
+  if {"design hierarchy" in $modules} {
+    set whole "design hierarchy"
+  } elseif {$top in $modules} {
+    set whole $top
+  } elseif {[llength $modules] == 1} {
+    set whole [lindex $modules 0]
+  } else {
+    error "synth_summary: no cell table of the whole of $top in $base/cells.txt"
   }
   set macros $module_macros($whole)
   set macro_area $module_macro_area($whole)
@@ -75,17 +81,17 @@ foreach top $tops {
   # Failing endpoints of the netlist
   set failing [regexp -all -line {^Endpoint } [read_text $base/setup_endpoints.txt]]
 
-  lappend lines [format "%-12s %9d %9d %10.0f %6d %10.0f %9d %9.0f %12.0f %9d" \
+  lappend lines [format "%-20s %9d %9d %10.0f %6d %10.0f %9d %9.0f %12.0f %9d" \
     $top $cells $registers [expr {$area - $macro_area}] $macros $macro_area \
     $estimate $wns $tns $failing]
 
   # Kept modules of the top, one line each
-  if {$whole ne $top} {
+  if {$whole eq "design hierarchy"} {
     foreach module $modules {
       if {$module eq $whole} {
         continue
       }
-      lappend lines [format "%-12s %9d %9s %10.0f %6d %10.0f" "  $module" $module_cells($module) - \
+      lappend lines [format "%-20s %9d %9s %10.0f %6d %10.0f" "  $module" $module_cells($module) - \
         [expr {$module_area($module) - $module_macro_area($module)}] \
         $module_macros($module) $module_macro_area($module)]
     }

@@ -49,10 +49,10 @@ ELAB_GATES_SUBGRAPH_CMD = $(PYTHON) tools/lint_gates.py --lint-log $(BUILD)/elab
   --synth-tool $(SYNTH_TOOL)
 
 # Full-size synthesis and timing at the slow corner, in ps. Each top in
-# SYNTH_TOPS is built alone; gna_top keeps the units of SYNTH_UNITS apart.
-SYNTH_UNITS ?= gna_cmd gna_mem gna_edge gna_sched gna_gather gna_simd gna_abc gna_comb
-SYNTH_TOPS ?= $(SYNTH_UNITS)
-SYNTH_FILES ?= rtl/gna.f
+# SYNTH_TOPS is built alone, from the design list of $(call synth_files,TOP)
+# with the units of $(call synth_units,TOP) kept apart, and its netlist is
+# module $(call synth_module,TOP) at $(call synth_parameters,TOP), all given in
+# the Makefile.
 SYNTH_SDC ?= syn/gna_top.sdc
 SYNTH_BLACKBOXES ?=
 # Register arrays up to this size are built from flip-flops, and a larger one
@@ -73,20 +73,24 @@ SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF*
 # With yes, each top also keeps the inner stages of synthesis in stages/,
 # which guide the equivalence checker and leave the netlist as it is
 SYNTH_STAGES ?= no
-synth_run = GNA_SDC_UNIT=$(1) $(SYNTH_TOOL) tools/synth.tcl top=$(1) files=$(SYNTH_FILES) sdc=$(SYNTH_SDC) \
-  out=$(SYNTH_DIR)/$(1) threads=$(SYNTH_THREADS) defines=GNA_ASAP7 "units=$(SYNTH_UNITS)" \
-  "blackboxes=$(SYNTH_BLACKBOXES)" memory_limit=$(SYNTH_MEMORY_LIMIT) \
-  "libs=$(SYNTH_SLOW_LIBS) $(SYNTH_MACRO_LIBS)" "lefs=$(SYNTH_LEFS)" "dont_use=$(SYNTH_DONT_USE)" \
+synth_run = GNA_SDC_UNIT=$(1) $(SYNTH_TOOL) tools/synth.tcl top=$(call synth_module,$(1)) \
+  files=$(call synth_files,$(1)) "parameters=$(call synth_parameters,$(1))" sdc=$(SYNTH_SDC) \
+  out=$(SYNTH_DIR)/$(1) netlist=$(SYNTH_DIR)/$(1)/$(1).v threads=$(SYNTH_THREADS) defines=GNA_ASAP7 \
+  "units=$(call synth_units,$(1))" "blackboxes=$(SYNTH_BLACKBOXES)" memory_limit=$(SYNTH_MEMORY_LIMIT) \
+  "libs=$$synth_libs" "lefs=$$synth_lefs" "dont_use=$(SYNTH_DONT_USE)" \
   $(if $(filter yes,$(SYNTH_STAGES)),stages=$(SYNTH_DIR)/$(1)/stages)
-SYNTH_CMD = built=; failed=; \
-  for top in $(SYNTH_TOPS); do \
-    mkdir -p $(SYNTH_DIR)/$$top && echo "synth: $$top, log in $(SYNTH_DIR)/$$top/synth.log"; \
-    if $(call synth_run,$$top) > $(SYNTH_DIR)/$$top/synth.log 2>&1; then \
-      grep -E '^synth:|FLOW-04[024]' $(SYNTH_DIR)/$$top/synth.log; built="$$built $$top"; \
+# Set the shell variables of the library and layout lists once, because the
+# commands of every top together would pass the system's limit of 128 KiB on
+# one argument
+synth_lists = synth_libs="$(SYNTH_SLOW_LIBS) $(SYNTH_MACRO_LIBS)"; synth_lefs="$(SYNTH_LEFS)"
+SYNTH_CMD = built=; failed=; $(synth_lists); \
+  $(foreach top,$(SYNTH_TOPS), \
+    mkdir -p $(SYNTH_DIR)/$(top) && echo "synth: $(top), log in $(SYNTH_DIR)/$(top)/synth.log"; \
+    if $(call synth_run,$(top)) > $(SYNTH_DIR)/$(top)/synth.log 2>&1; then \
+      grep -E '^synth:|FLOW-04[024]' $(SYNTH_DIR)/$(top)/synth.log; built="$$built $(top)"; \
     else \
-      tail -n 20 $(SYNTH_DIR)/$$top/synth.log; failed="$$failed $$top"; \
-    fi; \
-  done; \
+      tail -n 20 $(SYNTH_DIR)/$(top)/synth.log; failed="$$failed $(top)"; \
+    fi;) \
   if [ -n "$$built" ]; then tclsh tools/synth_summary.tcl $(SYNTH_DIR) $$built; fi; \
   if [ -n "$$failed" ]; then echo "synth: failed:$$failed"; exit 1; fi
 
@@ -97,10 +101,13 @@ EQ_CLOCKS ?= clk_i
 EQ_THREADS ?= 2
 EQ_WALL ?= 3600
 EQ_MEMORY ?= 8
-# $(call eq_run,WORK,UNITS,KIND=NETLIST ..,STAGES[,UNIT=BLACKBOX ..]), with {unit} in the paths
+# $(call eq_run,WORK,UNITS,KIND=NETLIST ..,STAGES[,UNIT=BLACKBOX ..]), with {unit} in the paths.
+# Each unit is read from its own design list as its module and parameters.
 eq_run = $(PYTHON) tools/eqcheck.py --out $(1) --units $(2) $(addprefix --netlist ,$(3)) --stages $(4) \
   $(addprefix --blackbox ,$(5)) \
-  --files $(SYNTH_FILES) --define GNA_ASAP7 --libs $(SYNTH_SLOW_LIBS) --macro-libs $(SYNTH_MACRO_LIBS) \
+  $(foreach unit,$(2),--files $(unit)=$(call synth_files,$(unit)) --module $(unit)=$(call synth_module,$(unit)) \
+    $(addprefix --parameter $(unit)=,$(call synth_parameters,$(unit)))) \
+  --define GNA_ASAP7 --libs $(SYNTH_SLOW_LIBS) --macro-libs $(SYNTH_MACRO_LIBS) \
   $(addprefix --clock ,$(EQ_CLOCKS)) --threads $(EQ_THREADS) --wall $(EQ_WALL) --memory $(EQ_MEMORY) \
   --checker $(EQ_TOOL) --synthesis $(SYNTH_TOOL)
 
@@ -122,7 +129,9 @@ GL_SIM_CMD = $(SIM_TOOL) sim -nospecify --timescale 1ns/1ps -f $(abspath $(BUILD
 # Layout of each unit of PNR_UNITS: synthesis as for make synth, then the
 # stock flow of FLOW_HOME on the layout tool, from the synthesized netlist and
 # the constraints as they are. PNR_SYNTH=0 lays out the netlists already in
-# SYNTH_DIR. The check reads the flow's reports and prints the table.
+# SYNTH_DIR. The check reads the flow's reports and prints the table. Each
+# unit's commands are expanded by make for that unit, inside a loop of the one
+# unit so that continue moves on to the next.
 PNR_EXE ?= $(shell command -v $(PNR_TOOL))
 PNR_DIR ?= $(BUILD)/layout
 PNR_CONFIG ?= syn/pnr/config.mk
@@ -137,17 +146,19 @@ PNR_TARGET ?= finish
 PNR_CTS_ARGS ?= -max_skew 30
 pnr_results = $(abspath $(PNR_DIR))/results/asap7/$(1)/base
 pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
-  WORK_HOME=$(abspath $(PNR_DIR)) PNR_UNIT=$(1) PNR_NETLIST=$(abspath $(SYNTH_DIR))/$(1)/$(1).v \
+  WORK_HOME=$(abspath $(PNR_DIR)) PNR_UNIT=$(1) PNR_MODULE=$(call synth_module,$(1)) \
+  PNR_NETLIST=$(abspath $(SYNTH_DIR))/$(1)/$(1).v \
   PNR_SDC=$(abspath $(PNR_SDC)) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
   "CTS_ARGS=$(PNR_CTS_ARGS)" \
   -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc $(PNR_TARGET)
 PNR_CMD = test -x "$(PNR_EXE)" || { echo "pnr: $(PNR_TOOL) not found"; exit 1; }; \
   test -f $(FLOW_HOME)/Makefile || { echo "pnr: no flow in FLOW_HOME=$(FLOW_HOME)"; exit 1; }; \
-  for unit in $(PNR_UNITS); do \
+  $(synth_lists); \
+  $(foreach unit,$(PNR_UNITS),for unit in $(unit); do \
     mkdir -p $(SYNTH_DIR)/$$unit; \
     if [ "$(PNR_SYNTH)" = 1 ]; then \
       echo "pnr: synthesis of $$unit, log in $(SYNTH_DIR)/$$unit/synth.log"; \
-      $(call synth_run,$$unit) > $(SYNTH_DIR)/$$unit/synth.log 2>&1 || \
+      $(call synth_run,$(unit)) > $(SYNTH_DIR)/$$unit/synth.log 2>&1 || \
         { tail -n 20 $(SYNTH_DIR)/$$unit/synth.log; echo "pnr: synthesis of $$unit failed"; continue; }; \
       grep -E 'FLOW-04[024]' $(SYNTH_DIR)/$$unit/synth.log; \
     fi; \
@@ -157,7 +168,7 @@ PNR_CMD = test -x "$(PNR_EXE)" || { echo "pnr: $(PNR_TOOL) not found"; exit 1; }
     mkdir -p $$results; \
     cp $(SYNTH_DIR)/$$unit/$$unit.v $$results/1_2_yosys.v && cp $(PNR_SDC) $$results/1_2_yosys.sdc || continue; \
     echo "pnr: layout of $$unit, log in $(PNR_DIR)/$$unit.log"; \
-    $(call pnr_flow,$$unit) > $(PNR_DIR)/$$unit.log 2>&1 || \
+    $(call pnr_flow,$(unit)) > $(PNR_DIR)/$$unit.log 2>&1 || \
       { tail -n 20 $(PNR_DIR)/$$unit.log; echo "pnr: layout of $$unit stopped"; }; \
-  done; \
+  done;) \
   $(PYTHON) syn/pnr/check_reports.py --work $(PNR_DIR) --synth $(SYNTH_DIR) $(PNR_UNITS)
