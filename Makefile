@@ -188,34 +188,49 @@ formal:
 	cd formal/subgraph && for task in prove cover; do \
 	  sby -f table.sby -d $(CURDIR)/$(BUILD)/formal/table_$$task $$task || exit 1; done
 
-# Synthesis, layouts and equivalence checks of the subgraph engine read its own
-# list. A list that mixes its tops with the GNN engine's units is not supported.
-ifneq ($(filter $(SUBGRAPH_TOPS),$(SYNTH_TOPS) $(PNR_UNITS) $(EQ_UNITS)),)
-SYNTH_FILES := $(SUBGRAPH_F)
-endif
+# Units that gna_top and gna_subgraph_top keep apart in synthesis. A top that
+# is itself one of its block's units is built whole.
+SYNTH_UNITS ?= gna_cmd gna_mem gna_edge gna_sched gna_gather gna_simd gna_abc gna_comb
+SYNTH_SUBGRAPH_UNITS ?= $(SUBGRAPH_UNITS)
 
-# That list holds none of the GNN engine's units, so its units replace those
-# of SYNTH_UNITS
-ifeq ($(SYNTH_FILES),$(SUBGRAPH_F))
-SYNTH_UNITS = $(SUBGRAPH_UNITS)
-endif
+# Layout units built from a module of another name at parameters of their
+# own. gna_subgraph_mem is gna_mem in the subgraph engine's shape, with the
+# reader count that the package gives gna_subgraph_top.
+module_gna_subgraph_mem := gna_mem
+parameters_gna_subgraph_mem := NumReaders=gna_subgraph_regs_pkg::SgReaders
+
+# Tops and layout units of the subgraph engine, which read its own list. Every
+# other top reads the GNN engine's list.
+SUBGRAPH_BUILDS := $(SUBGRAPH_TOPS) gna_subgraph_mem
+
+# Design list, kept units, module and parameters of one top or layout unit,
+# as $(call synth_files,TOP) and so on. A unit of another module is built whole.
+synth_files = $(if $(filter $(1),$(SUBGRAPH_BUILDS)),$(SUBGRAPH_F),$(RTL_F))
+synth_units = $(if $(module_$(1)),,$(if $(filter $(1),$(SUBGRAPH_BUILDS)),$(SYNTH_SUBGRAPH_UNITS),$(SYNTH_UNITS)))
+synth_module = $(or $(module_$(1)),$(1))
+synth_parameters = $(parameters_$(1))
+
+# Both blocks, each unit alone and each top whole
+SYNTH_TOPS ?= $(SYNTH_UNITS) $(SUBGRAPH_UNITS) gna_subgraph_mem gna_subgraph_top gna_top
 
 # Full-size synthesis and timing, see tools/README.rst
 synth: | $(BUILD)
 	@$(SYNTH_CMD)
 
-# Synthesis, placement and routing of each unit, and the release check of
-# every layout, see tools/README.rst. Each unit is synthesized whole, so the
-# units of a layout may also be modules within a unit. gna_simd and gna_comb
-# are too large for one layout and are laid out by their modules at their
-# shipped parameters.
+# Synthesis, placement and routing of each unit of both blocks, and the
+# release check of every layout, see tools/README.rst. Each unit is synthesized
+# whole, so the units of a layout may also be modules within a unit. gna_simd
+# and gna_comb are too large for one layout and are laid out by their modules
+# at their shipped parameters.
 PNR_UNITS ?= gna_cmd gna_abc gna_mem gna_sched gna_edge gna_gather \
   gna_simd_core gna_simd_merge gna_simd_requant gna_simd_bias gna_simd_final \
   gna_comb_pe gna_comb_lane gna_comb_loader gna_comb_sched gna_comb_fetch \
   gna_comb_bypass gna_comb_deskew gna_comb_out gna_comb_wbuf gna_comb_param \
-  gna_comb_array gna_comb_skew gna_comb_hold
+  gna_comb_array gna_comb_skew gna_comb_hold \
+  $(SUBGRAPH_UNITS) gna_subgraph_mem
 
 pnr: SYNTH_UNITS = $(PNR_UNITS)
+pnr: SYNTH_SUBGRAPH_UNITS = $(PNR_UNITS)
 pnr: | $(BUILD)
 	@mkdir -p $(PNR_DIR)
 	@$(PNR_CMD)
@@ -229,7 +244,7 @@ GL_TIMEOUT ?= 3600
 
 gl: | $(BUILD)
 	@for file in $(GL_NETLIST) $(GL_CELL_MODELS); do \
-	  test -f $$file || { echo "gl: missing $$file (the netlist comes from make synth SYNTH_TOPS=gna_top)"; exit 1; }; \
+	  test -f $$file || { echo "gl: missing $$file (the netlist comes from make synth)"; exit 1; }; \
 	done
 	mkdir -p $(GL_DIR)
 	$(PYTHON) dv/flatten_filelist.py dv/gl/gl.f > $(GL_DIR)/tb.f
@@ -259,7 +274,8 @@ EQ_SOURCES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv) tools/synth.tcl $(SYNTH_S
 
 $(EQ_DIR)/synth/%/stages/hints.lec: $(EQ_SOURCES)
 	rm -rf $(EQ_DIR)/synth/$*/stages
-	$(MAKE) --no-print-directory synth SYNTH_TOPS=$* SYNTH_UNITS=$* SYNTH_DIR=$(EQ_DIR)/synth SYNTH_STAGES=yes
+	$(MAKE) --no-print-directory synth SYNTH_TOPS=$* SYNTH_UNITS=$* SYNTH_SUBGRAPH_UNITS=$* \
+	  SYNTH_DIR=$(EQ_DIR)/synth SYNTH_STAGES=yes
 
 eqcheck: $(foreach unit,$(EQ_UNITS),$(EQ_DIR)/synth/$(unit)/stages/hints.lec)
 	$(call eq_run,$(EQ_DIR),$(EQ_UNITS),$(EQ_NETLISTS),$(EQ_DIR)/synth/{unit}/stages)

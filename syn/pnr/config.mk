@@ -1,10 +1,11 @@
 # Layout of one unit in the stock flow on ASAP7
 #
-# PNR_UNIT names the module and PNR_NETLIST its synthesized netlist. Both come
-# from the make call of make pnr.
+# PNR_UNIT names the unit and its folders, PNR_MODULE the netlist's module if
+# it differs, and PNR_NETLIST the synthesized netlist. All come from the make
+# call of make pnr.
 
 export PLATFORM = asap7
-export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NAME = $(or $(PNR_MODULE),$(PNR_UNIT))
 export DESIGN_NICKNAME = $(PNR_UNIT)
 export VERILOG_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(PNR_SDC)
@@ -53,6 +54,7 @@ utilization_gna_subgraph_table = 20
 utilization_gna_subgraph_walk = 45
 utilization_gna_subgraph_fetch = 35
 utilization_gna_subgraph_cmd = 50
+utilization_gna_subgraph_mem = 30
 
 # Clock-tree insertion delay of the combination engine's modules in ps, the
 # least at the register clock pins over WC and BC (at BC in every module), as
@@ -95,6 +97,7 @@ density_gna_mem = 0.60
 density_gna_sched = 0.60
 density_gna_edge = 0.60
 density_gna_gather = 0.60
+density_gna_subgraph_mem = 0.60
 
 # Units whose macros are moved after macro placement so that their M4 pins
 # lie between the M5 tracks
@@ -176,6 +179,8 @@ clock_latency_gna_subgraph_walk = 71
 clock_latency_gna_subgraph_fetch = 123
 # 0.85 of the clock-tree stage at 0, 73.2 ps
 clock_latency_gna_subgraph_cmd = 62
+# 0.85 of the clock-tree stage at 0, 112.1 ps
+clock_latency_gna_subgraph_mem = 95
 
 # Stop a unit without a figure rather than lay it out at 0
 ifeq ($(strip $(clock_latency_$(PNR_UNIT))),)
