@@ -82,12 +82,12 @@ and the aggregation engine waits for free buffer banks.
 Synthesis
 ---------
 
-``make synth`` synthesizes each unit alone at the ASAP7 slow corner against
-``syn/gna_top.sdc``, and ``make synth SYNTH_TOPS=gna_top`` synthesizes the
-whole top with each unit kept apart. The constraints time every port against a
-port clock that stands for the neighbouring units' registers. Synthesis gives
-it and the core clock the same latency, so the ports see the registers' own
-clock edge. The estimate is the synthesis tool's estimate of the layout, with
+``make synth`` synthesizes each unit of both blocks alone at the ASAP7 slow
+corner against ``syn/gna_top.sdc``, then each top whole with its units kept
+apart. ``make synth SYNTH_TOPS=gna_top`` synthesizes the whole top alone. The
+constraints time every port against a port clock that stands for the
+neighbouring units' registers. Synthesis gives it and the core clock the same
+latency, so the ports see the registers' own clock edge. The estimate is the synthesis tool's estimate of the layout, with
 buffer trees. The unrepaired worst slack is of the netlist as it stands,
 without the buffers that layout adds to nets of high fan-out.
 
@@ -224,6 +224,7 @@ settings.
    gna_subgraph_fetch | 2 | 92.0 | 434.4 | 9.3 | 90.3 | 139.2 | 123 | 0 | 0 | pass
    gna_subgraph_table | 2 | 18.8 | 222.7 | 4.8 | 74.2 | 253.3 | 184 | 0 | 0 | pass
    gna_subgraph_write | 2 | 274.1 | 420.3 | 6.7 | 43.5 | 93.9 | 82 | 0 | 0 | pass
+   gna_subgraph_mem | 1 | 207.6 | 356.4 | 4.9 | 48.0 | 108.5 | 95 | 0 | 0 | pass
 
 Every layout that was run meets setup and hold at both corners with no router
 DRC violation and no unrouted net. gna_comb_skew missed the release check on
@@ -375,8 +376,9 @@ buckets filled into the stash, and random keys with idle cycles. The seven
 system cases (``make test-all``) give the seeds' rows of the full graph bit for
 bit.
 
-Each unit is synthesized alone from ``rtl/subgraph/subgraph.f`` (``make synth
-SYNTH_TOPS=<unit>``), and the whole top with its units kept apart.
+``make synth`` synthesizes each unit alone from ``rtl/subgraph/subgraph.f``,
+gna_mem among them at the engine's three readers (``gna_subgraph_mem``), and
+the whole top with its units kept apart.
 
 .. csv-table::
    :header-rows: 1
@@ -388,6 +390,7 @@ SYNTH_TOPS=<unit>``), and the whole top with its units kept apart.
    gna_subgraph_fetch | +3
    gna_subgraph_table | +164
    gna_subgraph_write | +21
+   gna_subgraph_mem | +23
 
 These estimates are under the port budgets of this release, from the
 synthesis of each unit for its layout. The walk keeps one group that fails
@@ -399,10 +402,11 @@ unrepaired, each by less than the delay of its slow nets: in the memory
 interface from m_axi_wready_i into the write buffer's room count and issue
 pointer (140.5 and 91.6 ps behind 283.3 ps), and in the fetch from its plan
 stage's position into its pending flags (87.5 ps behind 805.6 ps).
-The five units' layouts are in the layout table above. ``make eqcheck`` proves
-the synthesized and routed netlists of all five equal to the RTL, the longest
-in 215 s (the routed gna_subgraph_fetch of its first layout) and 73 s for the
-fetch's final layout.
+The layouts of the five units and of gna_subgraph_mem are in the layout
+table above. ``make eqcheck`` proves the synthesized and routed netlists of
+all five equal to the RTL, the longest in 215 s (the routed gna_subgraph_fetch
+of its first layout) and 73 s for the fetch's final layout, and those of
+gna_subgraph_mem in 11 and 12 s.
 
 Verification
 ------------

@@ -127,9 +127,11 @@ manager and one clock at 450 MHz. Its specification is
 Each unit synthesizes alone at 450 MHz in the estimate under the port budgets
 (walk +25, fetch +3, command unit +27, table +164, write unit +21 ps), and the
 whole engine by 0.3 ps. The five units are laid out at both corners with no
-violation and proven equal to the RTL (`make pnr` and `make eqcheck` with `PNR_UNITS` and
-`EQ_UNITS` set to the subgraph units), the table, the write unit and the fetch
-at a second attempt with a larger hold margin. `make coverage-subgraph`
+violation and proven equal to the RTL (`make pnr` and `make eqcheck`, which
+cover both blocks), the table, the write unit and the fetch at a second
+attempt with a larger hold margin. gna_mem in the engine's shape of three
+readers (`gna_subgraph_mem`) passes the same check at the first attempt, and
+both of its netlists are proven equal to the RTL. `make coverage-subgraph`
 measures 99.0% of the block's lines and 98.7% of its branches over its cases.
 
 ## Repository
@@ -166,9 +168,9 @@ tool runs each step. The test plan is
 | `make datasets` | The whole dataset graphs in both job orders |
 | `make perf` | The cases that measure the performance targets |
 | `make gl` | One case on the synthesized netlist of the top (see `dv/gl/README.rst`) |
-| `make synth` | Synthesis and timing, unit by unit, or of a whole top with `SYNTH_TOPS=gna_top` or `SYNTH_TOPS=gna_subgraph_top` |
-| `make pnr` | Layout of each unit and the check of every layout against the sign-off criteria |
-| `make eqcheck` | Equivalence of each unit's synthesized and routed netlists with the RTL |
+| `make synth` | Synthesis and timing of both blocks, each unit alone, gna_mem also in the subgraph engine's shape, then gna_subgraph_top and gna_top whole; `SYNTH_TOPS` picks other tops |
+| `make pnr` | Layout of each unit of both blocks and the check of every layout against the sign-off criteria |
+| `make eqcheck` | Equivalence of each laid-out unit's synthesized and routed netlists with the RTL |
 | `make eqcheck-glue` | Equivalence of the glue of `gna_simd`, `gna_comb` and `gna_top` with the RTL |
 
 ## Measured results
@@ -202,10 +204,14 @@ a register, `split_boundary` in `syn/gna_top.sdc` moves the split between the
 two layout units, with its reason, and both are laid out with it.
 [doc/results.rst](doc/results.rst) lists the splits.
 
-`make synth` synthesizes each unit at the ASAP7 slow corner, and every layout
-unit meets the 2,222 ps clock in the synthesis estimate under these budgets.
-`make pnr` lays out the block unit by unit, and gna_simd and gna_comb by their
-modules. Under these budgets 26 of the 29 layout units were laid out again.
+`make synth` synthesizes each unit of both blocks alone at the ASAP7 slow
+corner, gna_mem also in the subgraph engine's shape of three readers
+(`gna_subgraph_mem`), and then gna_subgraph_top and gna_top whole. Every
+layout unit meets the 2,222 ps clock in the synthesis estimate under these
+budgets. `make pnr` lays out both blocks unit by unit, gna_simd and gna_comb
+by their modules and gna_mem in each block's shape, and `make eqcheck` covers
+the same units. Of the 29 layout units other than gna_subgraph_mem, 26 were
+laid out again under these budgets.
 Every one of them meets setup and hold at both corners with no router DRC
 violation and no unrouted net, and 22 pass the release check. gna_simd_requant
 and gna_comb_loader miss it only on their clock latency figure after two
@@ -220,8 +226,11 @@ clock in the synthesis estimate by 87 ps, and `make gl` passes on its netlist.
 ## Known issues
 
 - The glue of gna_simd, gna_comb, gna_top and gna_subgraph_top and the units'
-  floorplan at each top are not laid out. gna_mem is laid out in gna_top's
-  shape of four readers only.
+  floorplan at each top are not laid out. gna_subgraph_mem, the subgraph
+  engine's gna_mem, has the `ctrl` ports of four readers, because a top's
+  interface port takes the interface's default parameters. The fourth entry of
+  `ctrl.rd_share` and `ctrl.rd_quota` is an input that nothing reads, and the
+  engine's own instance has no such ports.
 - The clock latency of each layout comes from a previous layout of the unit or
   a share of its clock-tree stage, because the tree shifts by a few ps when the
   latency changes. Every figure is at or below the insertion delay that its own
