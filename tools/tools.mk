@@ -153,22 +153,26 @@ pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG
   -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc $(PNR_TARGET)
 PNR_CMD = test -x "$(PNR_EXE)" || { echo "pnr: $(PNR_TOOL) not found"; exit 1; }; \
   test -f $(FLOW_HOME)/Makefile || { echo "pnr: no flow in FLOW_HOME=$(FLOW_HOME)"; exit 1; }; \
-  $(synth_lists); \
+  $(synth_lists); stopped=; \
   $(foreach unit,$(PNR_UNITS),for unit in $(unit); do \
-    mkdir -p $(SYNTH_DIR)/$$unit; \
-    if [ "$(PNR_SYNTH)" = 1 ]; then \
-      echo "pnr: synthesis of $$unit, log in $(SYNTH_DIR)/$$unit/synth.log"; \
-      $(call synth_run,$(unit)) > $(SYNTH_DIR)/$$unit/synth.log 2>&1 || \
-        { tail -n 20 $(SYNTH_DIR)/$$unit/synth.log; echo "pnr: synthesis of $$unit failed"; continue; }; \
-      grep -E 'FLOW-04[024]' $(SYNTH_DIR)/$$unit/synth.log; \
-    fi; \
     results=$(call pnr_results,$$unit); \
     rm -rf $$results $(abspath $(PNR_DIR))/logs/asap7/$$unit/base $(abspath $(PNR_DIR))/reports/asap7/$$unit/base \
       $(abspath $(PNR_DIR))/objects/asap7/$$unit/base; \
-    mkdir -p $$results; \
-    cp $(SYNTH_DIR)/$$unit/$$unit.v $$results/1_2_yosys.v && cp $(PNR_SDC) $$results/1_2_yosys.sdc || continue; \
+    mkdir -p $(SYNTH_DIR)/$$unit $$results; \
+    if [ "$(PNR_SYNTH)" = 1 ]; then \
+      rm -f $(SYNTH_DIR)/$$unit/$$unit.v $(SYNTH_DIR)/$$unit/results.txt; \
+      echo "pnr: synthesis of $$unit, log in $(SYNTH_DIR)/$$unit/synth.log"; \
+      $(call synth_run,$(unit)) > $(SYNTH_DIR)/$$unit/synth.log 2>&1 || \
+        { tail -n 20 $(SYNTH_DIR)/$$unit/synth.log; echo "pnr: synthesis of $$unit failed"; \
+          stopped="$$stopped $$unit"; continue; }; \
+      grep -E 'FLOW-04[024]' $(SYNTH_DIR)/$$unit/synth.log; \
+    fi; \
+    cp $(SYNTH_DIR)/$$unit/$$unit.v $$results/1_2_yosys.v && cp $(PNR_SDC) $$results/1_2_yosys.sdc || \
+      { stopped="$$stopped $$unit"; continue; }; \
     echo "pnr: layout of $$unit, log in $(PNR_DIR)/$$unit.log"; \
     $(call pnr_flow,$(unit)) > $(PNR_DIR)/$$unit.log 2>&1 || \
-      { tail -n 20 $(PNR_DIR)/$$unit.log; echo "pnr: layout of $$unit stopped"; }; \
+      { tail -n 20 $(PNR_DIR)/$$unit.log; echo "pnr: layout of $$unit stopped"; stopped="$$stopped $$unit"; }; \
   done;) \
-  $(PYTHON) syn/pnr/check_reports.py --work $(PNR_DIR) --synth $(SYNTH_DIR) $(PNR_UNITS)
+  $(PYTHON) syn/pnr/check_reports.py --work $(PNR_DIR) --synth $(SYNTH_DIR) $(PNR_UNITS); status=$$?; \
+  if [ -n "$$stopped" ]; then echo "pnr: synthesis or layout stopped:$$stopped"; exit 1; fi; \
+  exit $$status
