@@ -207,10 +207,12 @@ export HOLD_SLACK_MARGIN = $(or $(hold_margin_$(PNR_UNIT)),10)
 # The tree of a unit is lengthened at its root, after the clock tree and after
 # global routing, until its least insertion delay exceeds the clock latency
 # figure by 10 ps and a tenth of the figure, because the release check fails a
-# figure above the delay. Detailed routing shortened the tree after global
-# routing by 2.5 ps in gna_simd_requant, 5.1 ps in gna_cmd and 17.6 ps in
-# gna_simd_core. A lengthened tree captures inputs and launches outputs that
-# much and up to one buffer later than the figure, as does any tree above it.
+# figure above the delay. From global routing to the final report the least
+# delay fell by 0.5 to 46.9 ps, about a fifth of the figure in the largest
+# trees, so the margin does not cover the fall in gna_comb_array, gna_gather,
+# gna_abc, gna_subgraph_table and gna_simd_final. A lengthened tree captures
+# inputs and launches outputs that much and up to one buffer later than the
+# figure, as does any tree above it.
 export CLOCK_ROOT_MARGIN = 10
 export CLOCK_ROOT_MARGIN_SHARE = 0.1
 export CLOCK_ROOT_BUF_CELL = BUFx4_ASAP7_75t_R
