@@ -105,10 +105,9 @@ without the buffers that layout adds to nets of high fan-out.
    gna_abc | 20,730 | 4,785 | +32 | not recorded
    gna_comb | 683,179 | 139,280 | +13 | -110
 
-These figures are under the port budgets below. gna_cmd was synthesized again
-for this release's change and gna_comb for release 1.4's, and the other units'
-RTL is that of the figures of release 1.3. Every
-unit synthesized meets the 2,222 ps clock in the estimate. The layout units
+These figures are from ``make synth`` on this release's design, under the
+port budgets below. Every unit synthesized meets the 2,222 ps clock in the
+estimate. The layout units
 inside gna_simd and gna_comb also meet it when each is synthesized alone, as
 ``make pnr`` does. What still fails unrepaired is mostly the fan-out of nets
 that layout buffers: the window's address paths in gna_gather, the accumulator
@@ -134,36 +133,64 @@ of the bank RAMs in gna_abc.
 Layout
 ------
 
-``make pnr`` synthesizes each unit of ``PNR_UNITS``, lays it out with the
-router under the stock OpenROAD flow scripts from one ``syn/pnr/config.mk`` and
-the same ``syn/gna_top.sdc``, and checks the flow's reports. A layout passes
-with every net routed, no router DRC violation and no negative setup or hold
-slack at the slow (WC) and fast (BC) corners at 450 MHz, with minimum and
-maximum delays on every port. The block is far larger than one layout, so it
-is laid out unit by unit at full size. gna_simd and gna_comb, of over 600,000
-cells each, are laid out by their modules at their shipped parameters.
+Both blocks are well over 40,000 cells, so ``make pnr`` lays them out unit by
+unit at full size: gna_top's gna_cmd, gna_mem, gna_edge, gna_sched,
+gna_gather and gna_abc, gna_simd by its five modules and gna_comb by its
+thirteen, the subgraph engine's five units, and gna_mem in the engine's shape
+of three readers (gna_subgraph_mem), 30 layouts in all. Each unit is
+synthesized alone and laid out by the router under the stock OpenROAD flow
+scripts, from one ``syn/pnr/config.mk`` and the same ``syn/gna_top.sdc``.
+``syn/pnr/check_reports.py`` then reads the flow's reports, and a layout passes
+only with every net routed, no router DRC violation, no wiring fault, no
+negative setup or hold slack at the slow (WC) and fast (BC) corners at the
+constraints' 2,222 ps period, with minimum and maximum delays on every port and
+no constraint message, and a clock latency figure at or below the insertion
+delay that the layout measures. ``make pnr`` also fails when a unit's
+synthesis or flow stops, and it clears each unit's earlier results first, so a
+stale report can never pass.
 
 Clock latency
 ~~~~~~~~~~~~~
 
 The neighbouring units' registers hang on the same balanced clock tree, so the
 constraints time each port against a port clock whose latency is the unit's
-own clock-tree insertion delay, and the core clock carries the same latency as
-ideal latency until its tree is built. Each unit's figure is in
-``syn/pnr/config.mk`` with the run that gave it. It is the least insertion
-delay at the register clock pins over both corners (always at BC) that a
-previous layout of the unit measured. The tree shifts by a few ps when the
-figure changes, so the release check fails a layout whose figure is above the
-insertion delay that it measures itself. If a unit's figure was too high, you
-lay the unit out again at the measured one. Beyond that latency, the port
-delays are given below, and 40 ps at least on inputs.
+clock latency figure, and the core clock carries the same latency as ideal
+latency until its tree is built. Each unit's figure is in
+``syn/pnr/config.mk`` with the run that gave it: the least insertion delay at
+the register clock pins over both corners (always at BC) of an earlier layout
+or clock-tree stage of the unit, or a share of it.
+
+The tree moves by up to 25 ps when the figure changes, so a figure can exceed
+the delay of the next layout. After the clock tree and again after global
+routing, the layout therefore lengthens the tree at its root
+(``syn/pnr/clock_root.tcl``). It puts a BUFx4 between the clock port and the
+tree's first cells until the least insertion delay exceeds the figure by
+10 ps and a tenth of the figure, and then repairs setup and hold again. More
+than 12 buffers stop the layout. The margin is meant for the fall of the
+least delay from global routing to the final report, which was 0.5 to 46.9 ps
+in the layouts below. In gna_comb_array, gna_gather, gna_abc,
+gna_subgraph_table and gna_simd_final the fall (34.7 to 46.9 ps) is larger
+than the margin, and these pass because their trees stood that far above the
+figure without a root buffer.
+
+A tree longer than its figure captures inputs and launches outputs later than
+the port clock, by the gap between its insertion delay and the figure. The
+unit's layout times every port with that gap, which eases its input setup and
+output hold and costs its input hold and output setup. Summed across a
+boundary, the two layouts' checks are off by the receiver's gap less the
+sender's: a setup path can miss by that much where it is positive, and a hold
+path where it is negative. No check compares the gaps of neighbouring units.
+One figure serves both corners, while each tree is about 1.8 times longer at
+WC than at BC, so the gap at WC is larger still.
 
 Port budgets
 ~~~~~~~~~~~~
 
 A unit's input delay and the output delay of the unit that drives it add up to
 one period, so a path between two units that meets both layouts meets the
-clock. By default every data port gets half the period on each side. The reset
+clock. By default every data port gets half the period on each side, as its
+maximum delay. The minimum delay is 40 ps on every data input and 0 on every
+output. The reset
 port gets an input delay of a quarter of the period, because it comes straight
 from the reset synchronizer's last register, whose buffer tree has the rest.
 Where one side of a boundary between two layout units is a register and the
@@ -185,107 +212,79 @@ walk, fetch and table take no output from the stop in its first cycle.
 Layouts
 ~~~~~~~
 
-Slacks and insertion delays are in ps, measured by ``make pnr`` on the current
-design under these budgets. The insertion delay is the least at BC. The
-attempt is the number of layouts of the final RTL with a stated change of
-settings.
+Slacks, insertion delays and the clock latency figure are in ps, measured by
+``make pnr`` on this release's design. The insertion delay is the least at the
+register clock pins, always at BC, the gap is the insertion delay less the
+figure, and the root buffers are those that the layout added after the clock
+tree and after global routing. Every layout has 0 DRC violations, 0 unrouted
+nets, 0 wiring faults and no constraint message, and passes the release
+check.
 
 .. csv-table::
    :header-rows: 1
    :delim: |
 
-   Layout | Attempt | Setup WC | Setup BC | Hold BC | Hold WC | Insertion | Latency | DRC | Unrouted | Result
-   gna_cmd | 1 | 133.6 | 382.7 | 8.1 | 32.7 | 75.1 | 63 | 0 | 0 | pass
-   gna_mem | 1 | 177.1 | 342.2 | 6.2 | 37.5 | 104.6 | 96 | 0 | 0 | pass
-   gna_abc | 1 | 43.6 | 324.9 | 9.4 | 41.0 | 230.7 | 196 | 0 | 0 | pass
-   gna_sched | 1 | 492.2 | 762.5 | 20.1 | 46.4 | 88.9 | 71 | 0 | 0 | pass
-   gna_edge | 1 | 262.1 | 701.2 | 15.5 | 58.5 | 141.6 | 120 | 0 | 0 | pass
-   gna_gather | | | | | | | | | | not laid out under these budgets
-   gna_simd_core | | | | | | | | | | not laid out under these budgets
-   gna_simd_merge | 1 | 89.4 | 336.0 | 8.1 | 37.4 | 133.3 | 120 | 0 | 0 | pass
-   gna_simd_final | | | | | | | | | | not laid out under these budgets
-   gna_simd_requant | 2 | 102.0 | 620.5 | 8.6 | 21.8 | 42.3 | 43 | 0 | 0 | miss, latency 0.66 ps above the insertion delay
-   gna_simd_bias | 1 | 416.0 | 685.9 | 9.6 | 78.4 | 97.6 | 89 | 0 | 0 | pass
-   gna_comb_array | 1 | 88.8 | 585.7 | 5.6 | 37.4 | 212.2 | 209 | 0 | 0 | pass
-   gna_comb_skew | 1 | 236.0 | 423.9 | 8.9 | 49.0 | 136.1 | 137 | 0 | 0 | miss, latency 0.94 ps above the insertion delay
-   gna_comb_hold | 1 | 324.8 | 435.8 | 9.8 | 39.0 | 42.6 | 36 | 0 | 0 | pass
-   gna_comb_deskew | 1 | 430.8 | 471.4 | 9.2 | 29.0 | 80.6 | 75 | 0 | 0 | pass
-   gna_comb_param | 1 | 218.8 | 396.3 | 0.4 | 44.6 | 100.5 | 83 | 0 | 0 | pass
-   gna_comb_out | 1 | 176.3 | 659.4 | 9.1 | 30.6 | 108.0 | 100 | 0 | 0 | pass
-   gna_comb_wbuf | 1 | 39.4 | 229.6 | 9.9 | 75.4 | 157.3 | 122 | 0 | 0 | timing and routing met, release check not finished
-   gna_comb_lane | 1 | 325.1 | 437.7 | 8.1 | 26.1 | 47.4 | 46 | 0 | 0 | pass
-   gna_comb_bypass | 1 | 420.7 | 766.4 | 9.5 | 21.8 | 47.5 | 44 | 0 | 0 | pass
-   gna_comb_sched | 1 | 246.3 | 402.3 | 9.9 | 19.9 | 46.1 | 44 | 0 | 0 | pass
-   gna_comb_loader | 2 | 52.8 | 225.8 | 9.5 | 21.3 | 40.95 | 41 | 0 | 0 | miss, latency 0.05 ps above the insertion delay
-   gna_comb_fetch | 1 | 194.5 | 242.0 | 9.6 | 17.2 | 33.4 | 31 | 0 | 0 | pass
-   gna_comb_pe | 1 | 92.1 | 578.1 | 9.2 | 29.4 | 32.9 | 32 | 0 | 0 | pass
-   gna_subgraph_cmd | 1 | 258.1 | 416.2 | 9.0 | 21.9 | 74.3 | 62 | 0 | 0 | pass
-   gna_subgraph_walk | 1 | 236.1 | 508.7 | 9.1 | 25.2 | 90.0 | 71 | 0 | 0 | pass
-   gna_subgraph_fetch | 2 | 92.0 | 434.4 | 9.3 | 90.3 | 139.2 | 123 | 0 | 0 | pass
-   gna_subgraph_table | 2 | 18.8 | 222.7 | 4.8 | 74.2 | 253.3 | 184 | 0 | 0 | pass
-   gna_subgraph_write | 2 | 274.1 | 420.3 | 6.7 | 43.5 | 93.9 | 82 | 0 | 0 | pass
-   gna_subgraph_mem | 1 | 207.6 | 356.4 | 4.9 | 48.0 | 108.5 | 95 | 0 | 0 | pass
+   Layout | Cells | Setup WC | Setup BC | Hold BC | Hold WC | Insertion | Latency | Gap | Root buffers
+   gna_cmd | 22,915 | 133.6 | 382.7 | 8.1 | 32.7 | 75.1 | 63 | 12.1 | 0+0
+   gna_abc | 79,442 | 43.6 | 324.9 | 9.4 | 41.0 | 230.7 | 196 | 34.7 | 0+0
+   gna_mem | 60,006 | 177.1 | 342.2 | 6.2 | 37.5 | 104.6 | 96 | 8.6 | 0+0
+   gna_sched | 35,128 | 492.2 | 762.5 | 20.1 | 46.4 | 88.9 | 71 | 17.9 | 0+0
+   gna_edge | 126,623 | 262.0 | 701.2 | 15.5 | 58.5 | 141.6 | 120 | 21.6 | 0+0
+   gna_gather | 192,140 | 134.8 | 551.3 | 0.1 | 71.2 | 248.2 | 226 | 22.2 | 1+0
+   gna_simd_core | 127,747 | 156.3 | 388.2 | 7.3 | 48.9 | 165.5 | 141 | 24.5 | 2+0
+   gna_simd_merge | 109,387 | 89.4 | 336.0 | 8.1 | 37.4 | 133.3 | 120 | 13.3 | 0+0
+   gna_simd_requant | 6,244 | 52.5 | 596.5 | 8.5 | 12.9 | 63.8 | 43 | 20.8 | 1+0
+   gna_simd_bias | 24,637 | 421.4 | 699.2 | 8.5 | 65.7 | 111.8 | 89 | 22.8 | 1+0
+   gna_simd_final | 407,439 | 53.5 | 290.0 | 7.7 | 38.2 | 228.2 | 181 | 47.2 | 0+0
+   gna_comb_pe | 740 | 125.0 | 597.3 | 9.2 | 17.3 | 49.4 | 32 | 17.4 | 1+0
+   gna_comb_lane | 5,091 | 288.8 | 419.4 | 9.3 | 25.2 | 64.5 | 46 | 18.5 | 1+0
+   gna_comb_loader | 3,792 | 51.1 | 225.0 | 9.6 | 29.3 | 62.9 | 40 | 22.9 | 1+0
+   gna_comb_sched | 4,767 | 219.6 | 384.2 | 9.7 | 23.7 | 63.6 | 44 | 19.6 | 1+0
+   gna_comb_fetch | 824 | 196.5 | 242.7 | 10.1 | 16.2 | 49.7 | 31 | 18.7 | 1+0
+   gna_comb_bypass | 9,771 | 384.5 | 749.0 | 9.8 | 30.8 | 68.6 | 44 | 24.6 | 1+0
+   gna_comb_deskew | 24,296 | 431.2 | 471.5 | 9.3 | 28.4 | 97.6 | 75 | 22.6 | 1+0
+   gna_comb_out | 63,371 | 158.5 | 658.3 | 8.1 | 27.2 | 125.0 | 100 | 25.0 | 1+0
+   gna_comb_wbuf | 35,986 | 39.3 | 229.6 | 9.9 | 75.4 | 157.3 | 122 | 35.3 | 0+0
+   gna_comb_param | 21,141 | 218.8 | 396.3 | 0.4 | 44.6 | 100.5 | 83 | 17.5 | 0+0
+   gna_comb_array | 545,414 | 88.8 | 585.7 | 5.6 | 37.4 | 212.2 | 209 | 3.2 | 0+0
+   gna_comb_skew | 139,801 | 179.8 | 394.1 | 7.8 | 22.3 | 163.1 | 136 | 27.1 | 2+0
+   gna_comb_hold | 998 | 292.5 | 419.2 | 9.8 | 41.1 | 58.9 | 36 | 22.9 | 1+0
+   gna_subgraph_cmd | 21,210 | 258.1 | 416.2 | 9.0 | 21.9 | 74.3 | 62 | 12.3 | 0+0
+   gna_subgraph_walk | 37,700 | 236.1 | 508.7 | 9.1 | 25.2 | 90.0 | 71 | 19.0 | 0+0
+   gna_subgraph_fetch | 121,264 | 92.0 | 434.4 | 9.3 | 90.3 | 139.2 | 123 | 16.2 | 0+0
+   gna_subgraph_table | 104,053 | 18.8 | 222.7 | 4.8 | 74.2 | 253.3 | 184 | 69.3 | 0+0
+   gna_subgraph_write | 59,950 | 267.0 | 421.6 | 19.9 | 51.5 | 95.4 | 82 | 13.4 | 0+0
+   gna_subgraph_mem | 56,239 | 207.6 | 356.4 | 4.9 | 48.0 | 108.5 | 95 | 13.5 | 0+0
 
-Every layout that was run meets setup and hold at both corners with no router
-DRC violation and no unrouted net. gna_comb_skew missed the release check on
-its clock latency figure alone at the first attempt, and its second attempt,
-at 136 ps, had not finished when these figures were taken, nor had the GDS
-merge of gna_comb_wbuf, whose release check therefore did not run. Neither of
-the two has an equivalence proof of this release. Two more miss the release
-check only on their
-clock latency figure, which must not exceed the insertion delay that the
-layout measures: gna_simd_requant after two attempts (at 45 and 43 ps) and
-gna_comb_loader after two (at 43 and 41 ps), each tree shrinking with its
-figure. In ``syn/pnr/config.mk`` the loader's figure now stands at 40 ps,
-below its last measured delay, and the requantization's stays at 43 ps, and
-neither is laid out at them. gna_comb_out is laid out with M5 blocked over
-the strips of its regfile pins, which an earlier layout of the unit needed (3
-violations at one pin without), and passes at the first attempt on the
-current RTL. The second attempts of the other units were these: the subgraph table, write unit
-and fetch with a hold margin of 25 ps (the first two missed hold at BC by 1.5
-and 3.1 ps) and 40 ps (the fetch missed by 3.6 ps at 25 ps). gna_gather,
-gna_simd_core and gna_simd_final, of 126,000 to 400,000 cells in layout, were
-not laid out again in the time of this release: their last layouts, under the
-earlier budgets of 0.35 of the period on each side, passed, and their RTL has
-changed since (gna_gather's request queue and staging register, gna_simd_final's
-registered requantization parameters and skid register).
+``make synth`` took 12 minutes and ``make pnr``, with each unit's synthesis,
+81 minutes on 8 cores, the longest layouts being gna_simd_final (515 s),
+gna_abc (512 s) and gna_comb_array (501 s). The thinnest hold slacks at BC
+are 0.1 ps in gna_gather and 0.4 ps in gna_comb_param, and the thinnest gap
+is 3.2 ps in gna_comb_array, whose tree stood 7.0 ps above the figure and
+margin after global routing and fell by 34.7 ps by the final report.
 
 Register-file pins
 ~~~~~~~~~~~~~~~~~~
 
-gna_sched, gna_edge, gna_gather and gna_comb_wbuf missed in earlier layouts
-with router DRC violations at the pins of the 128x64 register-file macro. Two
-settings of ``syn/pnr/config.mk`` cleared them:
+Earlier layouts of gna_sched, gna_edge, gna_gather and gna_comb_wbuf left
+router DRC violations at the pins of the 128x64 register-file macro. Two
+settings of ``syn/pnr/config.mk`` clear them, each for the units that it
+names:
 
 * ``align_macros`` moves each macro by under half an M5 pitch after macro
   placement (``syn/pnr/macro_align.tcl``), so that its M4 pins lie between the
   M5 tracks. Where a track crossed a pin, the router climbed to M5 in the
-  narrow strip at the macro's edge. Alignment alone took gna_sched from 380
-  violations to 361 and gna_edge from 2,109 to 18, on the design before its
-  record store moved.
+  narrow strip at the macro's edge.
 * ``block_pin_strips`` places an M5 blockage over the strip between a
   regfile's M4 pins and its M4 obstruction before global routing
   (``syn/pnr/pin_strip_blockage.tcl``). About one pin in four lies in line with
   a supply bar that starts 24 nm past the pin, and a via dropped in that strip
-  shorted the bar. This cleared the last 3 violations of gna_comb_wbuf and
-  those of gna_gather and, after a last RTL change had moved its cells, of
-  gna_edge.
+  shorted the bar.
 
-The table gives the runs of this release on the current design. A run counts
-as an attempt when it lays out the final RTL with a stated change of settings.
-
-.. csv-table::
-   :header-rows: 1
-   :delim: |
-
-   Layout | Attempts | Result
-   gna_sched | macros aligned, latency 71; then a hold margin of 25 ps | the first routed clean but missed hold at BC by 5.74 ps at a 32x46 regfile address pin; the second passes
-   gna_edge | macros aligned, latency 140; then latency 120 and a hold margin of 25 ps; on the final RTL, also pin strips blocked | the first routed clean but missed hold at BC by 6.9 ps at 32x46 regfile data pins, and its latency was above its insertion delay of 134.2 ps; the second passed. After a last change of the tag read, the layout at these settings left 366 violations at one record-store regfile's pins against its supply bars, and with M5 blocked at the pin strips it passes
-   gna_gather | pin strips blocked, latency 226; then also a hold margin of 20 ps | the first routed clean but missed hold at BC by 2.35 ps at a fakeram7 data pin; the second passes
-   gna_comb_wbuf | pin strips blocked | passes at the first attempt
-   gna_simd_final | latency 224; then 181 | the first missed hold at BC by 18.7 ps with its latency above its insertion delay of 181.8 ps; the second passes
-   gna_comb_out | utilization 45; then 40 | the first missed hold at BC by 0.87 ps; the second passes
-   gna_comb_hold, gna_comb_param | latency 38 and 89; then 36 and 83 | the first missed only on latency; the second passes
+Hold repair aims 10 ps past zero slack, since detailed routing moves hold by a
+few ps and no repair follows it. Where detailed routing took more at a macro's
+pins, the unit's ``hold_margin_`` figure is larger (20 to 40 ps), with the
+reason beside it.
 
 Buses between units
 -------------------
@@ -319,15 +318,10 @@ Equivalence and gate level
 
 ``make eqcheck`` proves each laid-out unit's synthesized and routed netlists
 equal to its RTL, with the RAM macros compared at their pins and registers
-matched freely (``tools/README.rst`` says what a proof claims). Under this
-release's budgets, both netlists of every layout in the table above are proven
-equivalent, with these exceptions: gna_comb_skew and gna_comb_wbuf were not
-proven, the routed netlist of gna_comb_array was not proven (its synthesized netlist is, in 1,856 s), gna_simd_final's synthesized
-netlist is proven (2,218 s) but it has no new layout, and gna_gather and
-gna_simd_core have neither a new layout nor a new proof. The longest other
-proofs took 209 and 215 s (the subgraph fetch). The units changed in this
-release are proven in 3 and 3 s (gna_cmd, synthesized and routed) and 3 and
-3 s (gna_subgraph_cmd), and gna_comb_out of release 1.4 in 16 and 18 s.
+matched freely (``tools/README.rst`` says what a proof claims). Both netlists
+of all 30 layouts in the table above are proven equivalent. The longest proofs
+took 218 and 236 s (gna_comb_array, synthesized and routed) and 178 and 183 s
+(gna_simd_final), and every other proof took under a minute.
 
 ``make eqcheck-glue`` proves the top modules of gna_simd, gna_comb and gna_top
 equal to their RTL with their modules as black boxes compared at their pins,
@@ -336,16 +330,17 @@ the wiring between modules are proven. Each module is proven on its own by
 ``make eqcheck``. The glue is proven as synthesized, since it is not laid out.
 All three proofs are equivalent, in about two seconds each, and a clock-gate
 enable swapped or a control copy inverted in a copy of each glue netlist was
-found not equivalent. On the design of this release the three proofs are
-equivalent in about 1 s each. The whole gna_simd in one proof, which ran
-out of time before, was not run again.
+found not equivalent. On this release's design the three proofs are
+equivalent in 4, 2 and 2 s. The whole gna_simd in one proof, which ran out of
+time before, was not run again.
 
 ``make gl`` runs ``dims_16`` on the synthesized netlist of the whole top
 (``make synth SYNTH_TOPS=gna_top``) from X, with the platform's cell models
 and behavioural models of the macros, and checks that every control output is
-known in every cycle after reset. On the netlist of this release it passes,
-with 2,746 cycles checked after reset and none with an unknown output, in
-263 s.
+known in every cycle after reset. On the netlist of this release's ``make
+synth`` it passes, with every control output unknown before reset, 2,746
+cycles checked after reset and none with an unknown output, in 464 s with an
+empty simulation cache.
 
 Subgraph engine
 ---------------
@@ -389,7 +384,7 @@ the whole top with its units kept apart.
    gna_subgraph_walk | +25
    gna_subgraph_fetch | +3
    gna_subgraph_table | +164
-   gna_subgraph_write | +21
+   gna_subgraph_write | +15
    gna_subgraph_mem | +23
 
 These estimates are under the port budgets of this release, from the
@@ -403,10 +398,8 @@ interface from m_axi_wready_i into the write buffer's room count and issue
 pointer (140.5 and 91.6 ps behind 283.3 ps), and in the fetch from its plan
 stage's position into its pending flags (87.5 ps behind 805.6 ps).
 The layouts of the five units and of gna_subgraph_mem are in the layout
-table above. ``make eqcheck`` proves the synthesized and routed netlists of
-all five equal to the RTL, the longest in 215 s (the routed gna_subgraph_fetch
-of its first layout) and 73 s for the fetch's final layout, and those of
-gna_subgraph_mem in 11 and 12 s.
+table above, and ``make eqcheck`` proves both netlists of each equal to the
+RTL.
 
 Verification
 ------------

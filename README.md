@@ -9,15 +9,12 @@ drives it through APB4 registers and a descriptor ring in memory, and all memory
 traffic goes through one 512-bit AXI4 manager with 40-bit addresses. The block
 runs on one clock, 450 MHz in ASAP7.
 
-This is release 1.5 of the block. Every feature of the specification is in and
-tested, and no data corruption or hang is known. In both blocks, STATUS.ERROR
-and the error registers read clear until a failed job or batch has drained and
-its status record is written, so a CLEAR_ERROR written once the error is seen
-always resumes the ring.
-The units' port budgets add up to one period (see
-[Synthesis and layout](#synthesis-and-layout)), and not every unit has been
-laid out again under them (see the known issues). The
-measured figures, layouts and proofs are summarized below and given in full in
+This is release 1.6 of the block. Every feature of the specification is in and
+tested, and no data corruption or hang is known. Plain `make synth` and then
+`make pnr` pass on both blocks: every one of the 30 layout units meets the
+release check, and `make eqcheck` proves every routed netlist equal to the RTL
+(see [Synthesis and layout](#synthesis-and-layout)). The measured figures,
+layouts and proofs are summarized below and given in full in
 [doc/results.rst](doc/results.rst).
 
 The repository also holds the first companion block for mini-batch serving,
@@ -125,13 +122,11 @@ manager and one clock at 450 MHz. Its specification is
 | Mini-batch layers against the full graph | bit-exact | equal in all 7 system cases (1 to 3 hops, sum, mean and max, both job orders, fanouts 25 and 10) | `make test-all`, `sys_*` |
 
 Each unit synthesizes alone at 450 MHz in the estimate under the port budgets
-(walk +25, fetch +3, command unit +27, table +164, write unit +21 ps), and the
-whole engine by 0.3 ps. The five units are laid out at both corners with no
-violation and proven equal to the RTL (`make pnr` and `make eqcheck`, which
-cover both blocks), the table, the write unit and the fetch at a second
-attempt with a larger hold margin. gna_mem in the engine's shape of three
-readers (`gna_subgraph_mem`) passes the same check at the first attempt, and
-both of its netlists are proven equal to the RTL. `make coverage-subgraph`
+(walk +25, fetch +3, command unit +27, table +164, write unit +15 ps), and the
+whole engine by 0.3 ps. The five units and gna_mem in the engine's shape of
+three readers (`gna_subgraph_mem`) pass the layout's release check at both
+corners, and both netlists of each are proven equal to the RTL (`make pnr`
+and `make eqcheck`, which cover both blocks). `make coverage-subgraph`
 measures 99.0% of the block's lines and 98.7% of its branches over its cases.
 
 ## Repository
@@ -208,44 +203,57 @@ two layout units, with its reason, and both are laid out with it.
 corner, gna_mem also in the subgraph engine's shape of three readers
 (`gna_subgraph_mem`), and then gna_subgraph_top and gna_top whole. Every
 layout unit meets the 2,222 ps clock in the synthesis estimate under these
-budgets. `make pnr` lays out both blocks unit by unit, gna_simd and gna_comb
-by their modules and gna_mem in each block's shape, and `make eqcheck` covers
-the same units. Of the 29 layout units other than gna_subgraph_mem, 26 were
-laid out again under these budgets.
-Every one of them meets setup and hold at both corners with no router DRC
-violation and no unrouted net, and 22 pass the release check. gna_simd_requant
-and gna_comb_loader miss it only on their clock latency figure after two
-attempts, gna_comb_skew on its figure after one, gna_comb_wbuf's check did not
-finish, and gna_gather, gna_simd_core and gna_simd_final were not laid out
-again (see the known issues). `make eqcheck` proves the synthesized and routed
-netlists of these layouts equal to the RTL, but gna_comb_skew, gna_comb_wbuf
-and the routed gna_comb_array. The glue of the large units and of the top is proven as
-synthesized (`make eqcheck-glue`) and is not laid out. The whole top meets the
-clock in the synthesis estimate by 87 ps, and `make gl` passes on its netlist.
+budgets. The whole top meets it by 87 ps and the whole subgraph engine by
+0.3 ps, and `make gl` passes on the top's netlist.
+
+Both blocks are well over 40,000 cells, so `make pnr` lays them out unit by unit at full size, 30 layouts in all: six of gna_top's
+units whole, gna_simd by its five modules and gna_comb by its thirteen, the subgraph
+engine's five units, and gna_mem in the engine's shape. Each unit is
+synthesized alone and laid out by the router under the stock OpenROAD flow
+scripts from one `syn/pnr/config.mk` and the same constraints. A layout passes
+with every net routed, no router DRC violation or wiring fault, no negative
+setup or hold slack at the slow and fast corners, every port constrained, and
+a clock latency figure at or below its own clock tree's insertion delay. Where
+a tree falls short of its figure, the layout lengthens it at its root. On this
+release's design all 30 layouts pass, and `make eqcheck` proves the
+synthesized and routed netlist of each equal to the RTL. The glue of
+gna_simd, gna_comb and gna_top is proven as synthesized (`make
+eqcheck-glue`), and no glue and neither top's floorplan of units is laid out
+(see the known issues).
+[tools/README.rst](tools/README.rst) says which tool runs each step.
 
 ## Known issues
 
 - The glue of gna_simd, gna_comb, gna_top and gna_subgraph_top and the units'
-  floorplan at each top are not laid out. gna_subgraph_mem, the subgraph
-  engine's gna_mem, has the `ctrl` ports of four readers, because a top's
-  interface port takes the interface's default parameters. The fourth entry of
-  `ctrl.rd_share` and `ctrl.rd_quota` is an input that nothing reads, and the
-  engine's own instance has no such ports.
-- The clock latency of each layout comes from a previous layout of the unit or
-  a share of its clock-tree stage, because the tree shifts by a few ps when the
-  latency changes. Every figure is at or below the insertion delay that its own
-  layout measures, by up to 70.2 ps in gna_subgraph_table, 43.7 ps in
-  gna_comb_array, 43.6 ps in gna_comb_wbuf and 36.1 ps in gna_gather.
-- Under the port budgets of this release, gna_gather, gna_simd_core and
-  gna_simd_final are not laid out again (their layouts under the earlier
-  budgets of 0.35 of the period passed), so their routed netlists are not
-  proven either. gna_simd_requant and gna_comb_loader meet timing at both
-  corners but miss the release check on their clock latency figure after two
-  attempts each, by 0.66 and 0.05 ps, and gna_comb_skew by 0.94 ps after one
-  attempt, its second not finished (see doc/results.rst). gna_comb_wbuf met
-  timing and routing, but its GDS merge and release check did not finish. The
-  routed netlist of gna_comb_array is not proven equal to the RTL (its
-  synthesized netlist is), nor are gna_comb_skew and gna_comb_wbuf.
+  floorplan at each top are not laid out. `make eqcheck-glue` proves the glue
+  of the first three as synthesized, and nothing proves that of
+  gna_subgraph_top (its clock gates and the wiring between its units).
+  gna_subgraph_mem, the subgraph engine's gna_mem, has the `ctrl` ports of
+  four readers, because a top's interface port takes the interface's default
+  parameters. The fourth entry of `ctrl.rd_share` and `ctrl.rd_quota` is an
+  input that nothing reads, and the engine's own instance has no such ports.
+- Each layout's clock latency figure comes from an earlier layout or
+  clock-tree stage of the unit, and the layout lengthens its tree at the root
+  where it falls short. Every figure is at or below the insertion delay that
+  its own layout measures, by a gap of 3.2 to 69.3 ps (gna_subgraph_table),
+  and larger at WC, since one figure serves both corners. Each layout times
+  its ports with its own gap, but across a boundary the two sides' checks are
+  off by the receiver's gap less the sender's, and no check compares the gaps
+  of neighbouring units (see doc/results.rst). The root margin is smaller
+  than the fall of the tree from global routing to the final report in five
+  units, which pass because their trees were longer than the margin asks, so
+  a later layout of gna_comb_array (3.2 ps above its figure) can fail the
+  check.
+- Hold slack at BC after detailed routing is positive in every layout but
+  under the margin that repair aims for in 29 of the 30, because no repair
+  follows detailed routing. The thinnest are 0.1 ps in gna_gather (margin
+  20 ps), 0.4 ps in gna_comb_param and 4.8 ps in gna_subgraph_table (margin
+  25 ps).
+- The fast corner's standard-cell library gives XOR2x1, XOR2x2 and XNOR2x2
+  one more timing arc from A to Y (non-unate) than the slow corner's, and the
+  layout's timer passes it by, so at BC these cells are timed by their two
+  unate arcs alone. The fakeram7 and fakeregfile macros have one Liberty
+  model, which both corners use.
 - The AND and OR gates of gna_simd's glue on the drain valid and acknowledge
   sit outside every layout unit, so no port budget covers them.
 - The subgraph engine's status record counts the edges and local IDs reached
