@@ -10,9 +10,9 @@ traffic goes through one 512-bit AXI4 manager with 40-bit addresses. The block
 runs on one clock, 450 MHz in ASAP7.
 
 This is release 1.6 of the block. Every feature of the specification is in and
-tested, and no data corruption or hang is known. Plain `make synth` and then
-`make pnr` pass on both blocks: every one of the 30 layout units meets the
-release check, and `make eqcheck` proves every routed netlist equal to the RTL
+tested, and no data corruption or hang is known. At their default settings,
+`make synth` and then `make pnr` pass on both blocks: all 30 layout units meet
+the release check, and `make eqcheck` proves every routed netlist equal to the RTL
 (see [Synthesis and layout](#synthesis-and-layout)). The measured figures,
 layouts and proofs are summarized below and given in full in
 [doc/results.rst](doc/results.rst).
